@@ -879,12 +879,15 @@ When a threshold event names a lane that carries a logical lane and a healthy
 spare is free, B adds the lane to its RX failed mask and picks the switch flit
 ``N = C + LEAD``, where ``C`` is the number of flits its RX has completed (so
 flit ``C`` is the one arriving) and a ``LEAD`` of 0 is taken as 1. It sends
-``MAP_REQ(id, mask, width, N)`` in the sideband of every B to A header until it sees a map acknowledgement with that
-id, or until its RX flit counter reaches ``N``. B switches its RX map at flit
-``N`` whatever happens, because the failing direction may be unable to carry
-an answer. A threshold event for a lane that carries no logical lane, such as an
-unused spare at full width or a lane of the unused half at half width, only
-adds the lane to the mask. No map changes and no MAP_REQ is sent.
+``MAP_REQ(id, mask, width, N)`` in the sideband of every B to A header until it
+sees a map acknowledgement with that id, or until the link trains. B switches
+its RX map at flit ``N`` whatever happens, because the failing direction may be
+unable to carry an answer, and it goes on sending the same request after flit
+``N`` while no acknowledgement has come. Only a newer request of B replaces it
+in the header (see Collisions). A threshold event for a lane that carries no
+logical lane, such as an unused spare at full width or a lane of the unused half
+at half width, only adds the lane to the mask. No map changes and no MAP_REQ is
+sent.
 
 Request ids are 4 bits. B uses the next id, modulo 16, for every new request.
 A takes a MAP_REQ when its id differs from the id of the last request it
@@ -894,10 +897,13 @@ that is pending at A or already applied are ignored.
 Let ``F`` be the number of the next flit A's TX will hand off when it takes a
 request. If ``(N - F) mod 65536`` is below 32768 the request is in time, and A
 switches its TX map at flit ``N``, so flit ``N`` is the first flit on the new
-map at both ends. Otherwise the request is late.
+map at both ends. Otherwise the request is late. A request is late when every
+copy sent before A's TX reached flit ``N`` was lost, and A then takes the first
+copy that gets through after it.
 
-* A late request of the same width is applied at A's next flit boundary. The few
-  flits sent on mismatched maps fail their checks at B and are replayed.
+* A late request of the same width is applied at A's next flit boundary, and
+  A's TX rewinds in the hand-off cycle of that flit as at flit ``N``. The flits
+  sent on mismatched maps fail their checks at B and are replayed.
 * A late request that changes the width would leave the two ends framing flits
   of different lengths. A starts a retrain at once instead, and training brings
   the link up with the requested mask and width.
@@ -913,6 +919,15 @@ still waiting for a replay. Flits lost while the lane was failing are then
 resent at once on the new map. Each side sets the repair switched interrupt
 when its map changes at the switch flit, and ``TX_MASK``, ``RX_MASK`` and the
 map registers show the new values from then on.
+
+As an example, take a ``LEAD`` of 64 and a repair decided while B's RX has
+completed 1000 flits, so ``N`` is 1064. Suppose the B to A direction loses every
+flit that carries the request until A's TX has handed off flit 1070. B has
+switched alone at flit 1064, so every A to B flit from then on is rejected, but
+the rejected-flit count stays held (see Retrain). The first copy A accepts is
+late, A switches at its next flit boundary and rewinds, and traffic runs on the
+spare with no retrain. Its acknowledgement reaches B in the next link records,
+and B stops sending the request.
 
 Width change
 ------------
@@ -964,10 +979,18 @@ flit-mode state, also while a width change waits for its acknowledgement, so a
 partner that has been reset or has started a retrain is always followed.
 
 A ``RETRAIN_LIMIT`` of 0 is taken as 1. The count of consecutive rejected flits
-is reset by every accepted flit. It is
-held at zero from B's repair decision until its switch flit has passed, and
-while a width change waits for its acknowledgement, so that neither is cut
-short by a retrain.
+is reset by every accepted flit. It is held at zero while a width change waits
+for its acknowledgement, and from B's repair decision until flit ``N`` has
+passed and one of these has happened:
+
+* the map acknowledgement with the request's id has arrived, or
+* B's RX has completed flit ``N + 64``.
+
+Neither the wait nor the switch is then cut short by a retrain. The bound of 64
+flits (256 cycles at full width) is two round trips of 128 cycles, enough for a
+request that A takes late to be applied and acknowledged. Once the hold ends,
+``RETRAIN_LIMIT`` consecutive rejected flits start a warm retrain as usual, so a
+request that is never answered still ends in a retrain.
 
 A retrain caused by a protocol error trains cold, so that both sides flush and
 the state that caused the error cannot cause it again after training.
@@ -976,12 +999,12 @@ Warm retrain
 ------------
 
 A warm retrain keeps the failed masks, sequence numbers, NAK state, replay
-buffer and credit counts. An outstanding MAP_REQ is dropped, and so is a
-switch that A has taken but not yet applied. The mask B asked for is carried
-into training as B's requested mask, and at link-up both ends use the map that
-B asks for. The flit counters restart at 0. In the cycle after its countdown
-starts, each TX rewinds to its oldest unacknowledged flit, unless either side
-is cold (see Cold restart).
+buffer and credit counts. An outstanding MAP_REQ is dropped, also one that B
+still repeats after its switch flit, and so is a switch that A has taken but
+not yet applied. The mask B asked for is carried into training as B's requested
+mask, and at link-up both ends use the map that B asks for. The flit counters
+restart at 0. In the cycle after its countdown starts, each TX rewinds to its
+oldest unacknowledged flit, unless either side is cold (see Cold restart).
 
 Dead lanes in both directions
 -----------------------------
@@ -993,11 +1016,12 @@ request can be applied. The link records still get through, because one dead
 lane takes out at most one of the two copies, so acks and credits keep
 flowing, but no map acknowledgement comes back.
 
-Each receiver still switches its RX map at its own switch flit, and the flits
-keep failing. Once the switch flit has passed, the rejected-flit count is no
-longer held, and after ``RETRAIN_LIMIT`` rejected flits that side starts a warm
-retrain, which the partner follows. Training asks for the masks that the two
-receivers decided on, so the link comes back with both lanes replaced. No
+Each receiver still switches its RX map at its own switch flit and keeps
+sending its request, and the flits keep failing. When its RX has completed
+flit ``N + 64`` without an acknowledgement, the rejected-flit count is no
+longer held, and after ``RETRAIN_LIMIT`` more rejected flits that side starts
+a warm retrain, which the partner follows. Training asks for the masks that the
+two receivers decided on, so the link comes back with both lanes replaced. No
 payload byte is lost, because the retrain is warm and each TX replays from its
 oldest unacknowledged flit. As an example, with lane 7 dead from A to B and
 lane 11 dead from B to A under saturated traffic, each side counts one retrain,
@@ -1223,10 +1247,14 @@ outcome is as follows.
 |                                      | write is ignored. Software writes it after the ack needed    |
 |                                      | interrupt.                                                   |
 +--------------------------------------+--------------------------------------------------------------+
-| A threshold event arrives while a    | The lane is remembered. After the pending switch flit has    |
-| switch is pending, or while a width  | passed, remembered lanes are handled one at a time, lowest   |
-| change waits                         | number first, against the mask then in force. A lane already |
-|                                      | in the mask is ignored.                                      |
+| A threshold event arrives while a    | The lane is remembered. When the rejected-flit hold of the   |
+| switch is pending, while the hold    | repair in hand has ended (see Retrain), remembered lanes are |
+| after it lasts, or while a width     | handled one at a time, lowest number first, against the mask |
+| change waits                         | then in force. A lane already in the mask is ignored.        |
++--------------------------------------+--------------------------------------------------------------+
+| B starts a new request while it      | The new request, with the next id, replaces the old one in   |
+| still repeats an unanswered one      | the header. Its mask contains the lanes of the old one, so A |
+|                                      | reaches B's map by applying the new request alone.           |
 +--------------------------------------+--------------------------------------------------------------+
 | Two lanes cross the threshold in one | They cross in different flits, because a flit charges at     |
 | window                               | most one lane. Each raises its own event, and the second is  |

@@ -34,7 +34,16 @@ module kor_link_ctrl_checker
     input lane_index_t [  LogicalLanes-1:0]      rx_engine_map,
     input logic        [      NumLanes-1:0][4:0] delay,
     input logic                                  link_ready,
-    input logic                                  aligned
+    input logic                                  aligned,
+    input logic                                  restart,
+    input sideband_t                             sideband,
+    input logic                                  rx_flit_done,
+    input logic                                  rx_accepted,
+    input logic                                  rx_map_ack_valid,
+    input logic        [               3:0]      rx_map_ack_id,
+    input logic                                  retrain,
+    input logic                                  retrain_cmd,
+    input logic                                  protocol_error
 );
 
   localparam int unsigned HalfLogical = LogicalLanes / 2;
@@ -193,6 +202,50 @@ module kor_link_ctrl_checker
     return ok;
   endfunction
 
+  // MAP_REQ repeats and the rejected-flit hold
+  // We follow the request in our own header from its first copy. The hold lasts until flit N has
+  // passed and either its acknowledgement has come or flit N + 64 has ended.
+  logic             request_out;
+  logic             request_answered;
+  logic             tracked_q;
+  logic      [ 3:0] tracked_id_q;
+  logic      [15:0] tracked_flit_q;
+  logic             tracked_acked_q;
+  logic      [15:0] since_switch;
+  logic             in_hold;
+  sideband_t        sideband_q;
+
+  assign request_out = sideband.msg_type == MsgMapReq;
+  assign request_answered = request_out && rx_flit_done && rx_map_ack_valid &&
+      rx_map_ack_id == sideband.id;
+  assign since_switch = rx_count[15:0] - tracked_flit_q;
+  assign in_hold = tracked_q && (since_switch[15] ||
+      (!tracked_acked_q && since_switch <= 16'(MapReqLateFlits)));
+
+  always_ff @(posedge clk) begin
+    sideband_q <= sideband;
+    if (!rst_n || restart || !link_ready) begin
+      tracked_q       <= 1'b0;
+      tracked_acked_q <= 1'b0;
+    end else if (request_out && (!tracked_q || sideband.id != tracked_id_q)) begin
+      tracked_q       <= 1'b1;
+      tracked_id_q    <= sideband.id;
+      tracked_flit_q  <= sideband.switch_flit;
+      tracked_acked_q <= 1'b0;
+    end else if (request_answered) begin
+      tracked_acked_q <= 1'b1;
+    end
+  end
+
+  map_request_repeated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      request_out && !request_answered && !restart && link_ready |=> request_out &&
+      (sideband.id != sideband_q.id || sideband == sideband_q));
+
+  no_rejected_retrain_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_hold && rx_flit_done && !rx_accepted && !retrain_cmd && !protocol_error |=> !retrain);
+
 endmodule
 
 bind kor_link_ctrl kor_link_ctrl_checker #(
@@ -227,5 +280,14 @@ bind kor_link_ctrl kor_link_ctrl_checker #(
     .rx_engine_map    (rx_engine_map),
     .delay            (deskew.delay),
     .link_ready       (link_ready),
-    .aligned          (aligned_q)
+    .aligned          (aligned_q),
+    .restart          (restart_now),
+    .sideband         (link.sideband),
+    .rx_flit_done     (link.rx_flit_done),
+    .rx_accepted      (link.rx_accepted),
+    .rx_map_ack_valid (link.rx_map_ack_valid),
+    .rx_map_ack_id    (link.rx_map_ack_id),
+    .retrain          (sideband_retrain),
+    .retrain_cmd      (regs.cfg.retrain_cmd),
+    .protocol_error   (protocol_error)
 );

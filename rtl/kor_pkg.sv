@@ -95,6 +95,9 @@ package kor_pkg;
     msg_type_e   msg_type;
   } sideband_t;
 
+  // Flits after the switch flit for which an unanswered MAP_REQ still holds off the retrain
+  localparam int unsigned MapReqLateFlits = 64;
+
   // Training sets
   localparam logic [31:0] TsMarker = 32'hD2D2_4B7E;
   localparam int unsigned TsCountdownSets = 8;

@@ -1,6 +1,6 @@
 // Sideband message engine: repair handshake and retrain triggers.
 // As receiver we turn a threshold event on an in-use lane into a MAP_REQ with a switch flit
-// LEAD flits ahead, repeat it until answered, and switch our RX map at that flit regardless.
+// LEAD flits ahead, repeat it until answered or retrained, and switch our RX map at that flit.
 // As transmitter we take the first copy of each request, switch our TX map on the agreed flit
 // (or the next one if it came late) and answer in the map acknowledgement field. Rejected
 // flits, counter mismatches, protocol errors and the management command raise a retrain.
@@ -73,11 +73,12 @@ module kor_sideband #(
 
   import kor_pkg::*;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     RepairIdle,
     RepairCheck,
     RepairWaitAck,
-    RepairActive
+    RepairActive,
+    RepairLate
   } repair_state_e;
 
   // Receiver repair
@@ -91,10 +92,11 @@ module kor_sideband #(
   logic                               request_half_q;
   logic          [              15:0] switch_flit_q;
   logic          [FlitCountWidth-1:0] last_flit_q;
-  logic                               answered_q;
   logic          [              15:0] lead_flits;
   logic          [FlitCountWidth-1:0] past_last;
   logic                               switch_due;
+  logic                               late_over;
+  logic                               answered;
 
   // Lanes whose threshold event came while a repair was under way
   lane_mask_t                         threshold_bit;
@@ -127,7 +129,6 @@ module kor_sideband #(
       request_half_q   <= 1'b0;
       switch_flit_q    <= '0;
       last_flit_q      <= '0;
-      answered_q       <= 1'b0;
       rx_load          <= 1'b0;
       rx_mask_update   <= 1'b0;
       rx_new_epoch     <= 1'b0;
@@ -167,7 +168,6 @@ module kor_sideband #(
               request_id_q   <= request_id_q + 1'b1;
               switch_flit_q  <= rx_flit_number[15:0] + lead_flits;
               last_flit_q    <= rx_flit_number + FlitCountWidth'(lead_flits) - 1'b1;
-              answered_q     <= 1'b0;
             end else if (!rx_half && half_ok) begin
               request_mask_q <= candidate_q;
               request_half_q <= 1'b1;
@@ -185,17 +185,16 @@ module kor_sideband #(
               request_id_q  <= request_id_q + 1'b1;
               switch_flit_q <= rx_flit_number[15:0] + lead_flits;
               last_flit_q   <= rx_flit_number + FlitCountWidth'(lead_flits) - 1'b1;
-              answered_q    <= 1'b0;
             end
           end
           RepairActive: begin
-            if (rx_flit_done && rx_map_ack_valid && rx_map_ack_id == request_id_q) begin
-              answered_q <= 1'b1;
-            end
             if (rx_switch) begin
               rx_new_epoch <= 1'b1;
-              repair_q     <= RepairIdle;
+              repair_q     <= sideband.msg_type == MsgMapReq && !answered ? RepairLate : RepairIdle;
             end
+          end
+          RepairLate: begin
+            if (answered || late_over) repair_q <= RepairIdle;
           end
           default: repair_q <= RepairIdle;
         endcase
@@ -231,19 +230,20 @@ module kor_sideband #(
   assign rx_load_half = request_half_q;
   assign ack_pending = repair_q == RepairWaitAck;
 
-  // Outgoing request
+  // Outgoing request, kept until its answer or training, or until a newer one replaces it
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sideband <= '0;
-    end else begin
+    end else if (restart || !link_ready) begin
       sideband <= '0;
-      if (repair_q == RepairActive && !answered_q && !restart && link_ready) begin
-        sideband.msg_type    <= MsgMapReq;
-        sideband.id          <= request_id_q;
-        sideband.mask        <= request_mask_q;
-        sideband.half        <= request_half_q;
-        sideband.switch_flit <= switch_flit_q;
-      end
+    end else if (rx_load && repair_q == RepairActive) begin
+      sideband.msg_type    <= MsgMapReq;
+      sideband.id          <= request_id_q;
+      sideband.mask        <= request_mask_q;
+      sideband.half        <= request_half_q;
+      sideband.switch_flit <= switch_flit_q;
+    end else if (answered) begin
+      sideband <= '0;
     end
   end
 
@@ -308,6 +308,13 @@ module kor_sideband #(
   assign map_ack_valid = seen_valid_q;
   assign map_ack_id = seen_id_q;
   assign rewind = tx_switch;
+
+  // Request state for the rejected-flit hold. An unanswered request holds off the retrain until
+  // flit N + 64 has ended, so that a copy A takes late can still be applied and acknowledged.
+  assign answered = sideband.msg_type == MsgMapReq && rx_flit_done && rx_map_ack_valid &&
+      rx_map_ack_id == sideband.id;
+  assign late_over = rx_flit_end && !past_last[FlitCountWidth-1] &&
+      past_last > FlitCountWidth'(MapReqLateFlits);
 
   // Retrain triggers
   logic [15:0] rejected_q;

@@ -1359,7 +1359,8 @@ The replay, credit and map-switch rules of this specification were
 model-checked in Murphi before their RTL was written. One model follows the
 messages between the two ends of one direction, through flit losses, a spare
 repair, a width change with its management acknowledgement, a warm retrain and
-a cold restart of either end. The other follows the retry transmitter cycle by
+a cold restart of either end. It was later extended to the MAP_REQ that B
+repeats after its switch flit. The other follows the retry transmitter cycle by
 cycle around its one-port replay RAM. At the smallest sizes at which requests
 still collide, they check that every byte is delivered once and in order, that
 credits are conserved and never exceed the pool, that no replay entry is
@@ -1370,4 +1371,4 @@ show every run passing.
 That document also gives the reduced sizes, what each model leaves out, and
 the counterexamples found while the rules were settled. The rules the models
 made us decide are part of this specification, in Rewinds, NAK epochs, Spare
-repair, Warm retrain and Cold restart.
+repair, Retrain, Warm retrain and Cold restart.

@@ -38,6 +38,10 @@ the switch flit ``LEAD`` flits ahead. A same-width repair sends MAP_REQ at
 once, and a width change first waits for the management acknowledgement. Flit
 numbers are kept relative to the next flit B will receive, so that A can tell
 whether a request is in time or late exactly as the specification describes.
+B keeps sending the request after its switch flit until the map acknowledgement
+reaches it or the link trains, and a copy sent after the switch flit reaches A
+as a late request. While the request is unanswered, B holds off its retrain on
+rejected flits for ``LATE`` flits after the switch flit.
 
 Training is one step. Once both ends are training, the channels are emptied,
 both maps are set to the map B asks for, and the link comes up. If either end
@@ -58,6 +62,7 @@ Credit counts                      12 bits         modulo 3
 Slots per flit                     4               1
 Classes                            3               2 (cell 0, cell 1)
 ``LEAD``                           64 flits        1 flit
+Hold after the switch flit         64 flits        1 flit (``LATE``)
 Flits in flight each way           about 4         1
 Repairs, retrains, restarts        any number      at most one of one kind
 =================================  ==============  ==========================
@@ -87,15 +92,19 @@ eventually leaves B": from every reachable state some path leads to a state in
 which A has sent everything, all of it has been acknowledged and B's buffers
 are empty. Cover properties show that the runs reach the collisions that
 matter (a full window, a rewind while the RX still asks, a map mismatch in
-flit mode, a request in flight after its switch flit, a late width change, a
-cut in the RX buffer, cells dropped by a flush, and a warm retrain with flits
-unacknowledged).
+flit mode, a request in flight after its switch flit, a late same-width request
+applied by A with no retrain, a hold that ran out with the request unanswered,
+a late width change, a cut in the RX buffer, cells dropped by a flush, and a
+warm retrain with flits unacknowledged).
 
 Timers are modelled as able to expire whenever no flit is in flight, because
 both are several round trips long. ``RETRAIN_LIMIT`` is modelled only through
-its lasting cause, a map mismatch after a request that never reached A. A run
-of random losses long enough to reach the limit looks the same as a management
-retrain, which has its own run.
+its lasting cause, a map mismatch once the hold after the switch flit has
+ended. The retrain can then happen at any time while the maps differ, so a late
+copy of the request that reaches A first and a retrain that comes first are
+both searched. A run of random losses long
+enough to reach the limit looks the same as a management retrain, which has its
+own run.
 
 The model runs once per scenario. The Makefile sets the scenario constants.
 
@@ -159,21 +168,25 @@ Results
 -------
 
 These are the results of ``make -C model`` on an 8-thread machine that was
-shared with other jobs at the time. The whole set took 6 minutes, and every run
-passed. Time includes the liveness check, which takes about as long as the
-search itself.
+shared with other jobs at the time. The whole set took 5 minutes 37 seconds,
+and every run passed. Time includes the liveness check, which takes about as
+long as the search itself.
 
 =========================  ==========  ===========  =======
 Run                        States      Time (s)     Result
 =========================  ==========  ===========  =======
-``kor_link`` traffic          340,431            7  passed
-``kor_link`` no_timers        301,937            7  passed
-``kor_link`` repair         4,201,533          107  passed
-``kor_link`` half_width     4,369,927          115  passed
-``kor_link`` retrain        2,148,065           55  passed
-``kor_link`` reset          1,405,447           39  passed
+``kor_link`` traffic          340,431           12  passed
+``kor_link`` no_timers        301,937           10  passed
+``kor_link`` repair         5,015,150          121  passed
+``kor_link`` half_width     4,831,946           76  passed
+``kor_link`` retrain        2,148,065           50  passed
+``kor_link`` reset          1,405,447           28  passed
 ``kor_retry_pipe``              8,335            0  passed
 =========================  ==========  ===========  =======
+
+The repair and half_width runs grew with the repeated request and the hold
+after the switch flit (from 4,201,533 and 4,369,927 states). The other runs
+have no repair and are unchanged.
 
 Counterexamples
 ---------------
@@ -198,12 +211,19 @@ Counterexample 2: B decides a same-width repair, and every B to A flit that
 carries the MAP_REQ is lost until B's switch flit has passed. Expected: traffic
 resumes on the new map. Seen, with the retrain on ``RETRAIN_LIMIT`` rejected
 flits taken out: B stops sending the request once its switch flit has passed,
-A never learns of it, and every A to B flit is rejected for good. The link
-recovers only because the rejected-flit count is no longer held after the
-switch flit, so B retrains after ``RETRAIN_LIMIT`` flits and training applies
-the new mask. The test drops every MAP_REQ of a spare repair until its switch
-flit has passed, and checks that one warm retrain follows and that no byte is
-lost or duplicated.
+A never learns of it, and every A to B flit is rejected for good. At first the
+link recovered only through that retrain, which costs a warm retrain for a
+request that was merely late. The rule is now that B repeats the request after
+its switch flit until the acknowledgement or training, A applies the first copy
+it takes as a late request, and the rejected-flit count stays held for up to 64
+flits after the switch flit while the request is unanswered. With the retrain
+on rejected flits taken out again, the repair run now passes (3,608,840 states,
+124 s), while the earlier rule still fails its liveness property in the same
+setting. The retrain stays for a request that never gets through. The test
+wipes every MAP_REQ of a spare repair for good and checks that one warm retrain
+follows, after the 64-flit hold, and that no byte is lost or duplicated. B
+retrains 694 cycles after the lane died (``make -C dv models``), against about
+430 cycles before the hold was extended.
 
 Counterexample 3: B waits for the management acknowledgement of a width change
 when A restarts cold. Expected: B follows A into training and the link comes
@@ -256,6 +276,15 @@ Writing the models made us settle these rules.
 * A takes MAP_REQ only from accepted flits. A repeat of a request that is
   pending or applied is ignored. From the time it takes a request, A sends the
   map acknowledgement in every record until the next training.
+* B keeps sending its request after the switch flit, and every copy sent after
+  it reaches A as late. A request that A takes late is applied at A's next flit
+  boundary with a rewind, exactly as a late request always was.
+* The map acknowledgement ends the request and the hold from any record that B
+  can read, so also from a rejected flit whose link record passes. The hold
+  after the switch flit counts the flits B receives, accepted or not.
+* ``LATE`` is 1 flit in the model. That is the smallest hold after which both a
+  late copy applied inside the hold and a hold that runs out unanswered are
+  reached, and both cover properties show it.
 * A rewinds to its oldest unacknowledged flit whenever its map changes at a
   flit boundary, so also for a late same-width request.
 * At link-up after training both ends use the map B asks for. A pending switch

@@ -8,6 +8,7 @@ const
   POOL: 2;
   CREDIT_MOD: 3;
   LEAD: 1;
+  LATE: 1;
   AB_DEPTH: 1;
   BA_DEPTH: 1;
   CLASSES: 2;
@@ -110,6 +111,7 @@ var
   b_switch_dist: dist_t;
   req_half: boolean;
   req_active: boolean;
+  late_left: 0..LATE;
   ack_pending: boolean;
 
   -- Channels, first entry is the oldest
@@ -119,6 +121,7 @@ var
   ba_count: ba_count_t;
 
   -- Checker and event budgets
+  late_taken: boolean;
   delivered: array [class_t] of pos_t;
   skip_valid: array [class_t] of boolean;
   skip_to: array [class_t] of pos_t;
@@ -184,9 +187,11 @@ begin
   return (credit_seen[cls] - credit_used[cls] + CREDIT_MOD) % CREDIT_MOD;
 end;
 
+-- Rejected-flit hold: from the decision to the switch flit, then while the
+-- request is unanswered for at most LATE more flits
 function b_held(): boolean;
 begin
-  return b_switch_valid | ack_pending;
+  return b_switch_valid | ack_pending | late_left > 0;
 end;
 
 -- Slots taken by A and not yet in the RX buffer
@@ -351,6 +356,7 @@ begin
   b_switch_valid := false;
   undefine b_switch_dist;
   req_active := false;
+  late_left := 0;
 end;
 
 -- Sequence check of B
@@ -425,6 +431,7 @@ begin
       a_switch_valid := true;
       a_switch_map := f.req_map;
       a_switch_dist := 0;
+      late_taken := true;
     end;
   end;
 end;
@@ -454,7 +461,9 @@ begin
   undefine b_switch_dist;
   req_half := false;
   req_active := false;
+  late_left := 0;
   ack_pending := false;
+  late_taken := false;
   clear_ab();
   clear_ba();
   flush_due := false;
@@ -476,6 +485,7 @@ begin
   undefine a_switch_map;
   undefine a_switch_dist;
   a_req_taken := false;
+  late_taken := false;
   if a_cold | b_cold then
     flush_link();
   else
@@ -565,13 +575,17 @@ ruleset v: verdict_t do
           rx_map := want_map;
           b_switch_valid := false;
           undefine b_switch_dist;
-          req_active := false;
+          if req_active then
+            late_left := LATE;
+          end;
           if nak then
             b_open_epoch();
           end;
         else
           b_switch_dist := b_switch_dist - 1;
         end;
+      elsif late_left > 0 then
+        late_left := late_left - 1;
       end;
       for i: ba_index_t do
         if i < ba_count & !ba[i].junk & ba[i].map_req & ba[i].req_dist >= 0 then
@@ -587,8 +601,9 @@ ruleset v: verdict_t do
       end;
 
       if verdict != REJECT & f.kind != JUNK then
-        if f.map_ack & b_switch_valid then
+        if f.map_ack & req_active then
           req_active := false;
+          late_left := 0;
         end;
       end;
 
@@ -626,7 +641,11 @@ begin
     if req_active then
       f.req_map := want_map;
       f.req_half := req_half;
-      f.req_dist := b_switch_dist;
+      if b_switch_valid then
+        f.req_dist := b_switch_dist;
+      else
+        f.req_dist := -1;
+      end;
     end;
   end;
   push_ba(f);
@@ -846,6 +865,14 @@ cover "maps differ in flit mode"
 cover "request in flight after its switch flit"
   REPAIRS = 0 |
   exists i: ba_index_t do i < ba_count & !ba[i].junk & ba[i].map_req & ba[i].req_dist < 0 end;
+
+cover "late same-width request applied by A"
+  REPAIRS = 0 | HALF_WIDTH = 1 |
+  late_taken & a_mode = FLIT & b_mode = FLIT & tx_map = rx_map;
+
+cover "hold over with the request unanswered"
+  REPAIRS = 0 |
+  b_mode = FLIT & req_active & !b_switch_valid & late_left = 0;
 
 cover "A trains for a late width change"
   HALF_WIDTH = 0 |

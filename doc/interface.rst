@@ -910,7 +910,8 @@ copy that gets through after it.
 
 From the time it takes a request, A sends ``map_ack_valid = 1`` and the
 request's id in the link record of every flit until the next training.
-The acknowledgement is for status only.
+B never waits for the acknowledgement to switch. It only stops the request and
+ends B's rejected-flit hold (see Retrain).
 
 A's TX rewinds to its oldest unacknowledged flit in the hand-off cycle of flit
 ``N``, and flit ``N`` itself is already sent on the new map. B's RX map changes

@@ -12,6 +12,7 @@ from kor_flit import (KIND_DATA, Flit, LinkRecord, Sideband, SlotDesc, TrainingS
 from kor_lanes import (find_flits, gather_flit, half_ok, is_permutation, map_fn, physical_cycles,
                        rx_map)
 from kor_link import RetryRx, RetryTx, RxCredit, TxCredit, weight_shares
+from kor_repair import HOLD_FLITS, MapRequester, MapTaker, dead_lane_repair, in_time
 
 CHECK = b"123456789"
 
@@ -281,3 +282,65 @@ def test_specification_credit_example():
     assert rx.count == 188
     tx.take_count(rx.count)
     assert tx.available() == 88
+
+
+def test_map_request_taken_once():
+    taker = MapTaker()
+    requester = MapRequester(retrain_limit=32, first_id=15)
+    request = requester.decide(1 << 5, False, completed=1000, lead=64)
+    assert request.switch == 1064 and request.req_id == 15 and requester.next_id == 0
+    message = requester.sideband()
+    assert Sideband.decode(message.encode()) == message
+    assert taker.take(message, next_flit=1040) == "switch"
+    assert taker.take(message, next_flit=1041) is None
+    taker.train()
+    assert taker.take(message, next_flit=1070) == "boundary"
+    late_width = Sideband(msg_type=1, req_id=3, mask=0x1208, half=1, switch_flit=1064)
+    assert taker.take(late_width, next_flit=1070) == "retrain"
+    assert in_time(5, 65530) and not in_time(65530, 5)
+    requester.take_record(1, 14)
+    assert requester.sideband() is not None
+    requester.take_record(1, 15)
+    assert requester.sideband() is None
+
+
+def test_rejected_count_hold():
+    requester = MapRequester(retrain_limit=0)
+    request = requester.decide(1 << 5, False, completed=100, lead=0)
+    assert request.switch == 101
+    assert all(not requester.verdict(False, flit) for flit in range(100, 101 + HOLD_FLITS + 1))
+    assert requester.sideband() is not None
+    assert requester.verdict(False, 101 + HOLD_FLITS + 1)
+    requester.decide(1 << 6, False, completed=300, lead=8)
+    assert not requester.verdict(False, 308)
+    requester.take_record(1, requester.request.req_id)
+    assert requester.verdict(False, 309)
+    requester.train()
+    assert requester.sideband() is None and not requester.held(400)
+
+
+def test_map_request_answered_in_time():
+    result = dead_lane_repair(lead=64, retrain_limit=32, delay_ab=5, delay_ba=5,
+                              lost_until_switch=False, lost_for_good=False)
+    assert result["retrain"] is None
+    assert result["a_applies"] == result["switch"] == result["first_good"]
+    assert result["acked"] is not None and result["acked"] < result["switch"]
+    assert result["sent_after_switch"] == 0
+
+
+@pytest.mark.parametrize("retrain_limit", [1, 32])
+def test_map_request_lost_until_switch(retrain_limit):
+    result = dead_lane_repair(lead=64, retrain_limit=retrain_limit, delay_ab=5, delay_ba=5,
+                              lost_until_switch=True, lost_for_good=False)
+    assert result["wiped"] > 0 and result["sent_after_switch"] > 0
+    assert result["retrain"] is None
+    assert result["a_applies"] > result["switch"]
+    assert result["first_good"] == result["a_applies"] == result["acked"]
+    assert result["first_good"] - result["switch"] < 16
+
+
+def test_map_request_lost_for_good():
+    result = dead_lane_repair(lead=64, retrain_limit=32, delay_ab=5, delay_ba=5,
+                              lost_until_switch=False, lost_for_good=True)
+    assert result["a_applies"] is None and result["first_good"] is None
+    assert result["retrain"] == result["switch"] + HOLD_FLITS + 32

@@ -17,7 +17,7 @@ RUNS := fair11 fair31 fair14 fair72 resetfair fairness models rewind review5 rou
 	util65 halfwidth repair2 twolanes review6 review2 review3 utilrand halfrandom starved review4 \
 	naks retrain reset2 repairtime review1 ctrllength regcollide regirq linkdown errors latency \
 	credits bringup traffic first regs spare0 ctrl0 halfclean resetctrl mapack idlegaps \
-	ctrlrate
+	ctrlrate latemap
 
 # Runs that fail on the current design for a fault in the design, reported by the summary
 # without failing it
@@ -111,6 +111,8 @@ models_MODULE := test_models
 models_FILTER := test_ack_arrives|test_lost_map_requests|test_partner_reset_while
 rewind_MODULE := test_models
 rewind_FILTER := test_rewind_while|test_replay_of_flit
+latemap_MODULE := test_late_map
+latemap_FILTER := test_map_requests_lost_until
 spare0_MODULE := test_smoke
 spare0_PARAMS := SPARE_EN=0
 ctrl0_MODULE := test_smoke

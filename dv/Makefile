@@ -12,8 +12,8 @@ RTL_LISTS := $(ROOT)/rtl/kor_d2d_adapter.f $(ROOT)/rtl/kor_checkers.f
 
 # Runs: name, test module, test name filter, top parameters, environment. The longest runs
 # come first so that they start first under make -j.
-RUNS := fair11 fair31 fair14 fair72 resetfair fairness models rewind review5 roundtrip reset \
-	repair flips \
+RUNS := fair11 fair31 fair14 fair72 fair255 resetfair fairness models rewind review5 roundtrip \
+	reset repair flips \
 	util65 halfwidth repair2 twolanes review6 review2 review3 utilrand halfrandom starved review4 \
 	naks retrain reset2 repairtime review1 ctrllength regcollide regirq linkdown errors latency \
 	credits bringup traffic first regs spare0 ctrl0 halfclean resetctrl mapack idlegaps \
@@ -93,6 +93,8 @@ fair14_MODULE := test_arbitration
 fair14_FILTER := test_fairness_1_to_4
 fair72_MODULE := test_arbitration
 fair72_FILTER := test_fairness_7_to_2
+fair255_MODULE := test_arbitration
+fair255_FILTER := test_fairness_255_to_1
 ctrllength_MODULE := test_arbitration
 ctrllength_FILTER := test_control_latency_per
 starved_MODULE := test_arbitration

@@ -1,6 +1,8 @@
 """Weight shares at several ratios, control latency per message length, a class without
 credits next to two busy ones, and traffic at half width."""
 
+import math
+
 import cocotb
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
@@ -66,6 +68,84 @@ async def test_fairness_1_to_4(dut):
 @cocotb.test()
 async def test_fairness_7_to_2(dut):
     await fairness_case(dut, 604, (7, 2))
+
+
+def keep_busy_recorded(bench: Bench, name: str, cls: str, lengths: list[int]):
+    """As Bench.keep_busy with cells of 64 to 1,518 bytes, noting every length queued."""
+    flag = {"run": True}
+
+    async def feeder():
+        source = bench.sides[name].sources[cls]
+        while flag["run"]:
+            while source.count() < 12:
+                cell = bench.rng.randbytes(bench.rng.randint(64, 1518))
+                lengths.append(len(cell))
+                bench.send(name, cls, cell)
+            await RisingEdge(bench.dut.clk)
+
+    cocotb.start_soon(feeder())
+    return flag
+
+
+def beat_fill(lengths: list[int]) -> float:
+    """Bytes per ingress beat over 64, the fraction of the link one 512-bit port can offer."""
+    return sum(lengths) / (64 * sum(math.ceil(length / 64) for length in lengths))
+
+
+@cocotb.test()
+async def test_fairness_255_to_1(dut):
+    """Weights 255:1, both cell ports saturated with cells of 64 to 1,518 bytes and no
+    control. A port takes one beat a cycle and the last beat of a cell is part empty, so
+    cell 0 can offer less than the link. Its slot share must be within 2% of the smaller
+    of its weight share and the rate port 0 offers alone."""
+    bench = Bench(dut, seed=609)
+    await bring_up(bench)
+    mapping = map_fn(0, False, bench.num_lanes)
+
+    # Port 0 alone
+    alone_lengths = []
+    flags = [keep_busy_recorded(bench, "a", "cell0", alone_lengths)]
+    await ClockCycles(dut.clk, 1000)
+    first_cell = len(alone_lengths)
+    start_bytes = bench.counter("b", "m", "cell0")
+    start_cycle = int(dut.cycle.value)
+    census = await slot_census(bench, "ab", FLITS, mapping)
+    alone_rate = (bench.counter("b", "m", "cell0") - start_bytes) \
+        / (64 * (int(dut.cycle.value) - start_cycle))
+    alone_slots = census["slots"][0] / (4 * census["flits"])
+    alone_offer = beat_fill(alone_lengths[first_cell:])
+    stop(flags)
+    await bench.drain(timeout=80000)
+    assert census["bad"] == 0
+
+    # Both ports at 255:1
+    await bench.write("a", regs.WEIGHT, 255 | 1 << 8)
+    lengths = []
+    flags = [keep_busy_recorded(bench, "a", "cell0", lengths),
+             bench.keep_busy("a", "cell1", 64, 1518, depth=12)]
+    await ClockCycles(dut.clk, 1000)
+    first_cell = len(lengths)
+    census = await slot_census(bench, "ab", FLITS, mapping)
+    offer = beat_fill(lengths[first_cell:])
+    stop(flags)
+    slots = census["slots"]
+    share = slots[0] / (slots[0] + slots[1])
+    weight_share = weight_shares(255, 1)[0]
+    bound = min(weight_share, offer)
+    dut._log.info("port 0 alone over %d flits: offered %.4f of the link from %d cells driven, "
+                  "%.4f measured in delivered bytes, %.4f of the slots", census["flits"],
+                  alone_offer, len(alone_lengths) - first_cell, alone_rate, alone_slots)
+    dut._log.info("weights 255:1 over %d flits: cell 0 slot share %.4f (slots %s, full %s); "
+                  "weight share %.4f, port 0 offered %.4f from %d cells, bound %.4f",
+                  census["flits"], share, slots, census["full"], weight_share, offer,
+                  len(lengths) - first_cell, bound)
+    await bench.drain(timeout=80000)
+    bench.check()
+    assert census["bad"] == 0 and slots[2] == 0
+    assert abs(alone_slots - alone_offer) <= 0.02 * alone_offer, \
+        f"port 0 alone fills {alone_slots:.4f} of the slots against {alone_offer:.4f} offered"
+    assert abs(share - bound) <= 0.02 * bound, \
+        f"cell 0 share {share:.4f} against min({weight_share:.4f}, {offer:.4f})"
 
 
 @cocotb.test()

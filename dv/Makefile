@@ -114,7 +114,7 @@ models_FILTER := test_ack_arrives|test_lost_map_requests|test_partner_reset_whil
 rewind_MODULE := test_models
 rewind_FILTER := test_rewind_while|test_replay_of_flit
 latemap_MODULE := test_late_map
-latemap_FILTER := test_map_requests_lost_until
+latemap_FILTER := test_map_requests_lost
 spare0_MODULE := test_smoke
 spare0_PARAMS := SPARE_EN=0
 ctrl0_MODULE := test_smoke

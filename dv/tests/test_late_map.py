@@ -1,18 +1,18 @@
 """A spare repair whose map requests are all lost until B's RX has passed the switch flit."""
 
 import cocotb
-from cocotb.triggers import ClockCycles, FallingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 import kor_regs as regs
 from kor_env import Bench
 from kor_flit import MSG_MAP_REQ, decode_words
-from kor_lanes import gather_flit, map_fn
+from kor_lanes import gather_flit, is_training_word, map_fn
 from kor_repair import dead_lane_repair
 from kor_wire import Wire, flit_cycles, rebuild
 from test_link import bring_up
 from test_repair import INT_SWITCHED, INT_THRESHOLD, REPAIR_LIMIT, check_maps, stop, wait_irq
 from test_reset import saturate_all
-from test_review import cell_bytes
+from test_review import RELINK_LIMIT, cell_bytes
 
 SIDEBAND = slice(16, 24)
 DEAD_WIRE = 5
@@ -25,6 +25,11 @@ PASSED_MARGIN = 12
 # Cycles of receive stages in each direction, for the model's delays in whole flits
 RECEIVE_STAGES = 12
 
+# From beat 3 of a flit at B's pins to B's training sets on the lanes when that flit starts
+# a retrain: PHY register and deskew, lane checks and CRC verdict (6), the wait for the
+# next flit boundary (4) and the hand-off to the lanes (2)
+VERDICT_TO_TRAINING = 12
+
 
 async def watch_ab(wire: Wire, old_map, new_map, state: dict) -> None:
     """Note when flit N is stored on A to B and the first flit accepted on the new map."""
@@ -33,6 +38,7 @@ async def watch_ab(wire: Wire, old_map, new_map, state: dict) -> None:
         first, cycles, decoded = await wire.next_flit(phase, old_map)
         count = decoded.flit.flit_count
         if state["switch"] is not None and count == state["switch"] and state["release"] is None:
+            state["switch_stored"] = first
             state["release"] = first + 3 + wire.delay + PASSED_MARGIN
         if state["a_switch"] is None and state["release"] is not None:
             moved = decode_words(gather_flit(cycles, new_map, False))
@@ -42,8 +48,9 @@ async def watch_ab(wire: Wire, old_map, new_map, state: dict) -> None:
                                      record.map_ack_id)
 
 
-async def wipe_until_passed(wire: Wire, mapping, state: dict) -> None:
-    """Wipe the MAP_REQ from every B to A header sent before B's RX has passed flit N."""
+async def wipe_map_requests(wire: Wire, mapping, state: dict) -> None:
+    """Wipe the MAP_REQ from every B to A header sent before B's RX has passed flit N, or
+    from every header when ``state["forever"]`` is set."""
     phase = await wire.frame(mapping)
     while state["run"]:
         first, _, decoded = await wire.next_flit(phase, mapping)
@@ -52,7 +59,7 @@ async def wipe_until_passed(wire: Wire, mapping, state: dict) -> None:
             continue
         fields = (message.req_id, message.mask, message.half, message.switch_flit)
         state["switch"] = message.switch_flit
-        if state["release"] is None or first < state["release"]:
+        if state["forever"] or state["release"] is None or first < state["release"]:
             content = bytearray(decoded.content)
             content[SIDEBAND] = bytes(8)
             await wire.patch(first, flit_cycles(rebuild(bytes(content)), mapping, False,
@@ -60,6 +67,16 @@ async def wipe_until_passed(wire: Wire, mapping, state: dict) -> None:
             state["wiped"].append((first, fields))
         else:
             state["passed"].append((first, fields))
+
+
+async def watch_training(wire: Wire, state: dict) -> None:
+    """Note the first cycle in which a training set marker enters the line."""
+    while state["training"] is None:
+        await RisingEdge(wire.dut.clk)
+        await ReadOnly()
+        newest = wire.now() - 1
+        if any(is_training_word(word) for word in wire.read(newest, 1)[0]):
+            state["training"] = newest
 
 
 async def watch_deliveries(bench, state: dict) -> None:
@@ -95,10 +112,10 @@ async def test_map_requests_lost_until_switch_flit(dut):
     ab = Wire(bench, "ab")
     ba = Wire(bench, "ba")
     assert int(dut.cycle.value) == ab.now() == ba.now(), "harness and channel cycles differ"
-    state = {"run": True, "switch": None, "release": None, "a_switch": None, "wiped": [],
-             "passed": [], "deliveries": []}
+    state = {"run": True, "forever": False, "switch": None, "switch_stored": None,
+             "release": None, "a_switch": None, "wiped": [], "passed": [], "deliveries": []}
     cocotb.start_soon(watch_ab(ab, old_map, new_map, state))
-    cocotb.start_soon(wipe_until_passed(ba, old_map, state))
+    cocotb.start_soon(wipe_map_requests(ba, old_map, state))
     cocotb.start_soon(watch_deliveries(bench, state))
     await ClockCycles(dut.clk, 64)
 
@@ -167,3 +184,70 @@ async def test_map_requests_lost_until_switch_flit(dut):
     for name in ("a", "b"):
         assert await bench.read(name, regs.RETRAINS) == 0, f"{name} retrained"
         assert await bench.read(name, regs.DROPPED) == 0, f"{name} dropped flits"
+
+
+@cocotb.test()
+async def test_map_requests_lost_for_good_retrain_after_bound(dut):
+    """As above, but every MAP_REQ is wiped for good. B must keep sending it after flit N,
+    hold its rejected-flit count until its RX has completed flit N + 64, and then retrain
+    after RETRAIN_LIMIT more rejected flits. Both sides count one warm retrain and the
+    link comes back with the mask, losing nothing."""
+    bench = Bench(dut, seed=1108)
+    await bring_up(bench)
+    flags = saturate_all(bench)
+    await ClockCycles(dut.clk, 500)
+    for name in ("a", "b"):
+        for addr in (regs.RETRAINS, regs.DROPPED):
+            await bench.write(name, addr, 0)
+        await bench.write(name, regs.INT_STATUS, 0x1FF)
+    retrain_limit = await bench.read("b", regs.RETRAIN_LIMIT)
+    lead = await bench.read("b", regs.LEAD)
+
+    old_map = map_fn(0, False, bench.num_lanes)
+    new_map = map_fn(1 << DEAD_WIRE, False, bench.num_lanes)
+    ab = Wire(bench, "ab")
+    ba = Wire(bench, "ba")
+    state = {"run": True, "forever": True, "switch": None, "switch_stored": None,
+             "release": None, "a_switch": None, "wiped": [], "passed": [], "training": None}
+    cocotb.start_soon(watch_ab(ab, old_map, new_map, state))
+    cocotb.start_soon(wipe_map_requests(ba, old_map, state))
+    await ClockCycles(dut.clk, 64)
+    cocotb.start_soon(watch_training(ba, state))
+
+    expected = dead_lane_repair(lead=lead, retrain_limit=retrain_limit,
+                                delay_ab=-(-(ab.delay + RECEIVE_STAGES) // 4),
+                                delay_ba=-(-(ba.delay + RECEIVE_STAGES) // 4),
+                                lost_until_switch=False, lost_for_good=True)
+    flits = expected["retrain"] - expected["switch"]
+
+    bench.channel("ab", dead=1 << DEAD_WIRE)
+    start = int(dut.cycle.value)
+    while state["training"] is None:
+        assert int(dut.cycle.value) - start < REPAIR_LIMIT, "B never retrained"
+        await ClockCycles(dut.clk, 16)
+    state["run"] = False
+    assert state["switch_stored"] is not None, "flit N never seen on A to B"
+    switch_at_b = state["switch_stored"] + 3 + ab.delay
+    lag = state["training"] - switch_at_b
+    earliest = 4 * (flits - 1)
+    latest = 4 * (flits + 1) + VERDICT_TO_TRAINING
+    after_switch = [first for first, _ in state["wiped"] if first >= state["release"]]
+    dut._log.info("every MAP_REQ wiped (%d headers, %d after B's RX passed flit N); B's training "
+                  "sets %d cycles after flit N reached B, model %d flits, so %d to %d cycles",
+                  len(state["wiped"]), len(after_switch), lag, flits, earliest, latest)
+    assert state["wiped"], "no MAP_REQ was wiped, so the case was not exercised"
+    assert after_switch, "B sent no MAP_REQ after its RX passed flit N"
+    assert earliest <= lag <= latest, f"B retrained {lag} cycles after flit N reached it"
+
+    await ClockCycles(dut.clk, 64)
+    await bench.wait_link_up(timeout=RELINK_LIMIT)
+    moved = cell_bytes(bench, "b")
+    await ClockCycles(dut.clk, 2000)
+    assert cell_bytes(bench, "b") > moved, "A to B carries nothing after the retrain"
+    stop(flags)
+    await bench.drain(timeout=60000)
+    bench.check()
+    for name in ("a", "b"):
+        assert await bench.read(name, regs.RETRAINS) == 1, f"{name} retrain count"
+        assert await bench.read(name, regs.DROPPED) == 0, f"{name} dropped flits"
+    await check_maps(bench, 1 << DEAD_WIRE, False, False)

@@ -12,16 +12,16 @@ RTL_LISTS := $(ROOT)/rtl/kor_d2d_adapter.f $(ROOT)/rtl/kor_checkers.f
 
 # Runs: name, test module, test name filter, top parameters, environment. The longest runs
 # come first so that they start first under make -j.
-RUNS := fair11 fair31 fair14 fair72 resetfair fairness models rewind review5 roundtrip reset \
-	repair flips \
+RUNS := fair11 fair31 fair14 fair72 fair255 resetfair fairness models rewind review5 roundtrip \
+	reset repair flips \
 	util65 halfwidth repair2 twolanes review6 review2 review3 utilrand halfrandom starved review4 \
 	naks retrain reset2 repairtime review1 ctrllength regcollide regirq linkdown errors latency \
 	credits bringup traffic first regs spare0 ctrl0 halfclean resetctrl mapack idlegaps \
-	ctrlrate
+	ctrlrate latemap
 
 # Runs that fail on the current design for a fault in the design, reported by the summary
 # without failing it
-KNOWN_FAIL :=
+KNOWN_FAIL := latemap
 
 bringup_MODULE := test_link
 bringup_FILTER := test_bring_up|test_wire_format
@@ -93,6 +93,8 @@ fair14_MODULE := test_arbitration
 fair14_FILTER := test_fairness_1_to_4
 fair72_MODULE := test_arbitration
 fair72_FILTER := test_fairness_7_to_2
+fair255_MODULE := test_arbitration
+fair255_FILTER := test_fairness_255_to_1
 ctrllength_MODULE := test_arbitration
 ctrllength_FILTER := test_control_latency_per
 starved_MODULE := test_arbitration
@@ -111,6 +113,8 @@ models_MODULE := test_models
 models_FILTER := test_ack_arrives|test_lost_map_requests|test_partner_reset_while
 rewind_MODULE := test_models
 rewind_FILTER := test_rewind_while|test_replay_of_flit
+latemap_MODULE := test_late_map
+latemap_FILTER := test_map_requests_lost
 spare0_MODULE := test_smoke
 spare0_PARAMS := SPARE_EN=0
 ctrl0_MODULE := test_smoke

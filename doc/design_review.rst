@@ -7,7 +7,8 @@ no part in it and saw only the requirements and the plan. They worked concrete
 cases through it, recomputed its budgets and reported only faults they could
 show with a failing case. Rows R1 to R13 come from that review. Rows S1 to S6
 come from a second review, which read the plan and the requirements in the same
-way and ran nothing. Every fix is part of the *Korea-D2D link adapter specification*.
+way and ran nothing. Rows T1 to T4 come from a third review, of the change that
+keeps a MAP_REQ coming after its switch flit, again by reading alone. Every fix is part of the *Korea-D2D link adapter specification*.
 
 Each test named below is a cocotb test of the top-level testbench, and the make
 command after it runs the group of tests that contains it. ``make -C dv test``
@@ -60,9 +61,11 @@ R7    High      After a dead lane was replaced, the   At the switch flit the TX 
                                                       REPLAY_TIMEOUT is 256 cycles.
 R8    High      RETRAIN_LIMIT rejected flits counted  The rejected-flit count is held at    ``test_spare_repair_dead_lane``
                 from the last good flit ran out       zero from the repair decision until   (``make -C dv repair``) with the default
-                before the switch flit of a           the switch flit has passed, and       RETRAIN_LIMIT. RETRAINS stays 0 at both ends.
-                dead-lane repair, and the retrain     while a width change waits for its
-                cut the repair short.                 acknowledgement.
+                before the switch flit of a           the switch flit has passed (since     RETRAIN_LIMIT. RETRAINS stays 0 at both ends.
+                dead-lane repair, and the retrain     T1, until the acknowledgement or
+                cut the repair short.                 flit N + 64 as well), and while a
+                                                      width change waits for its
+                                                      acknowledgement.
 R9    High      A burst across several lanes, or the  Windowed counters are charged only    ``test_burst_over_three_lanes``
                 partner's reset, pushed several       in flit mode and only from flits      (``make -C dv errors``), a burst over 3 lanes, and
                 lanes over the threshold together.    with exactly one failing lane. Other  ``test_reset_b_while_a_replays`` and
@@ -134,6 +137,25 @@ S6    High      With a dead third lane every A to B   The link record is sent tw
                                                                                             ``test_third_lane_on_record_copy_b``
                                                                                             (``make -C dv halfwidth``) spoils copy B and relies
                                                                                             on copy A.
+T1    Medium    Every MAP_REQ of a same-width repair  B repeats its request after flit N    ``test_map_requests_lost_until_switch_flit``
+                is lost until after its switch flit.  until the acknowledgement or          ``test_map_requests_lost_for_good_retrain_after_bound``
+                B switches alone and the link         training, A applies it late at its    (``make -C dv latemap``). Traffic on the spare 336
+                warm-retrains after RETRAIN_LIMIT     next flit boundary, and the           cycles after the threshold event, no retrain. A
+                rejected flits.                       rejected-flit hold lasts until the    request lost for good retrains once per side after
+                                                      acknowledgement or flit N + 64.       the bound.
+T2    Medium    With requests repeated past N, B      B repeats only its newest request,    Stated under Collisions. No top-level test makes a
+                could repeat request 1 after making   and a newer one replaces it. Its      second request while the first is unanswered.
+                request 2. A takes id 1 as new,       mask holds the lanes of the old one.
+                switches back to the older map, and
+                the link retrains for nothing.
+T3    Low       At a late switch A may send a NOP     None. It costs one more rewind,       ``test_map_requests_lost_until_switch_flit``
+                stamped with the honoured epoch on    about one round trip, adds one to     (``make -C dv latemap``) measures the repair time
+                the new map. B accepts it, opens a    REPLAYS and NAKS, and loses nothing.  with this included.
+                new epoch, and A rewinds again.
+T4    Low       A wipe of MAP_REQ that corrupts the   The test rewrites the sideband to     ``test_map_requests_lost_until_switch_flit``
+                flit makes A reject it and retrain    NONE with fresh CRCs and check        (``make -C dv latemap``), which fails unless MAP_REQs
+                before N, so a test could pass        bytes, and fails if no request was    were wiped and A switches late.
+                without reaching the change.          wiped.
 ====  ========  ====================================  ====================================  ====================================================
 
 The reviewers also worked through these cases and found them sound: the flit

@@ -918,8 +918,9 @@ A's TX rewinds to its oldest unacknowledged flit in the hand-off cycle of flit
 at word 0 of flit ``N``, and B opens a new NAK epoch at flit ``N`` if it is
 still waiting for a replay. Flits lost while the lane was failing are then
 resent at once on the new map. Each side sets the repair switched interrupt
-when its map changes at the switch flit, and ``TX_MASK``, ``RX_MASK`` and the
-map registers show the new values from then on.
+when its map changes, at the switch flit or, for A, at the flit boundary where
+it applies a late request. ``TX_MASK``, ``RX_MASK`` and the map registers show
+the new values from then on.
 
 As an example, take a ``LEAD`` of 64 and a repair decided while B's RX has
 completed 1000 flits, so ``N`` is 1064. Suppose the B to A direction loses every

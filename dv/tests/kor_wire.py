@@ -3,13 +3,14 @@
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from kor_crc import crc16_x25, crc32_zlib
-from kor_flit import (BEATS, CRC_OFFSET, RECORD_A, RECORD_B, RECORD_BYTES, SlotDesc,
-                      content_to_words, decode_content, decode_words)
+from kor_flit import (BEATS, CRC_OFFSET, MSG_MAP_REQ, RECORD_A, RECORD_B, RECORD_BYTES,
+                      SlotDesc, content_to_words, decode_content, decode_words)
 from kor_lanes import find_flits, gather_flit, physical_cycles
 
 LINE_DEPTH = 128
 PATCH_CYCLES = 8
 WORD_MASK = (1 << 40) - 1
+SIDEBAND = slice(16, 24)
 
 
 class Wire:
@@ -147,3 +148,20 @@ async def slot_census(bench, direction: str, flits: int, mapping: list[int]) -> 
                     counts["slots"][desc.cls] += 1
                     counts["full"][desc.cls] += int(desc.count == 64)
     return counts
+
+
+async def wipe_map_requests(wire: Wire, mapping, state: dict, wipe) -> None:
+    """Clear the sideband of every MAP_REQ for which ``wipe(first, fields)`` holds, with
+    fresh CRCs and check bytes. The fields are (id, mask, width, N)."""
+    phase = await wire.frame(mapping)
+    while state["run"]:
+        first, _, decoded = await wire.next_flit(phase, mapping)
+        message = decoded.flit.sideband
+        if not decoded.accepted or message.msg_type != MSG_MAP_REQ:
+            continue
+        fields = (message.req_id, message.mask, message.half, message.switch_flit)
+        if wipe(first, fields):
+            content = bytearray(decoded.content)
+            content[SIDEBAND] = bytes(8)
+            await wire.patch(first, flit_cycles(rebuild(bytes(content)), mapping, False,
+                                                wire.num_lanes))

@@ -5,16 +5,15 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 import kor_regs as regs
 from kor_env import Bench
-from kor_flit import MSG_MAP_REQ, decode_words
+from kor_flit import decode_words
 from kor_lanes import gather_flit, is_training_word, map_fn
 from kor_repair import dead_lane_repair
-from kor_wire import Wire, flit_cycles, rebuild
+from kor_wire import Wire, wipe_map_requests
 from test_link import bring_up
 from test_repair import INT_SWITCHED, INT_THRESHOLD, REPAIR_LIMIT, check_maps, stop, wait_irq
 from test_reset import saturate_all
 from test_review import RELINK_LIMIT, cell_bytes
 
-SIDEBAND = slice(16, 24)
 DEAD_WIRE = 5
 
 # B's RX has completed flit N at most 6 cycles after its beat 3 reaches B's pins (PHY
@@ -48,25 +47,15 @@ async def watch_ab(wire: Wire, old_map, new_map, state: dict) -> None:
                                      record.map_ack_id)
 
 
-async def wipe_map_requests(wire: Wire, mapping, state: dict) -> None:
-    """Wipe the MAP_REQ from every B to A header sent before B's RX has passed flit N, or
-    from every header when ``state["forever"]`` is set."""
-    phase = await wire.frame(mapping)
-    while state["run"]:
-        first, _, decoded = await wire.next_flit(phase, mapping)
-        message = decoded.flit.sideband
-        if not decoded.accepted or message.msg_type != MSG_MAP_REQ:
-            continue
-        fields = (message.req_id, message.mask, message.half, message.switch_flit)
-        state["switch"] = message.switch_flit
-        if state["forever"] or state["release"] is None or first < state["release"]:
-            content = bytearray(decoded.content)
-            content[SIDEBAND] = bytes(8)
-            await wire.patch(first, flit_cycles(rebuild(bytes(content)), mapping, False,
-                                                wire.num_lanes))
-            state["wiped"].append((first, fields))
-        else:
-            state["passed"].append((first, fields))
+def until_passed(state: dict):
+    """Wipe every MAP_REQ sent before B's RX has passed flit N, or every one when
+    ``state["forever"]`` is set."""
+    def wipe(first: int, fields: tuple) -> bool:
+        state["switch"] = fields[3]
+        lost = state["forever"] or state["release"] is None or first < state["release"]
+        state["wiped" if lost else "passed"].append((first, fields))
+        return lost
+    return wipe
 
 
 async def watch_training(wire: Wire, state: dict) -> None:
@@ -115,7 +104,7 @@ async def test_map_requests_lost_until_switch_flit(dut):
     state = {"run": True, "forever": False, "switch": None, "switch_stored": None,
              "release": None, "a_switch": None, "wiped": [], "passed": [], "deliveries": []}
     cocotb.start_soon(watch_ab(ab, old_map, new_map, state))
-    cocotb.start_soon(wipe_map_requests(ba, old_map, state))
+    cocotb.start_soon(wipe_map_requests(ba, old_map, state, until_passed(state)))
     cocotb.start_soon(watch_deliveries(bench, state))
     await ClockCycles(dut.clk, 64)
 
@@ -210,7 +199,7 @@ async def test_map_requests_lost_for_good_retrain_after_bound(dut):
     state = {"run": True, "forever": True, "switch": None, "switch_stored": None,
              "release": None, "a_switch": None, "wiped": [], "passed": [], "training": None}
     cocotb.start_soon(watch_ab(ab, old_map, new_map, state))
-    cocotb.start_soon(wipe_map_requests(ba, old_map, state))
+    cocotb.start_soon(wipe_map_requests(ba, old_map, state, until_passed(state)))
     await ClockCycles(dut.clk, 64)
     cocotb.start_soon(watch_training(ba, state))
 

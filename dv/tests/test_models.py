@@ -5,14 +5,13 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 import kor_regs as regs
 from kor_env import Bench, check_flits
-from kor_flit import CLASS_CELL0, KIND_DATA, MSG_MAP_REQ, decode_content
+from kor_flit import CLASS_CELL0, KIND_DATA, decode_content
 from kor_lanes import find_flits, map_fn
-from kor_wire import Wire, flit_cycles, rebuild
+from kor_wire import Wire, flit_cycles, rebuild, wipe_map_requests
 from test_link import bring_up
 from test_repair import INT_ACK_NEEDED, check_maps, repair_lane, saturate, stop, wait_irq
 from test_review import INT_PARTNER_COLD, RELINK_LIMIT, cell_bytes, wait_counter_step
 
-SIDEBAND = slice(16, 24)
 DESCRIPTORS = slice(24, 32)
 PAYLOAD = slice(44, 300)
 
@@ -175,20 +174,12 @@ async def test_lost_map_requests_end_in_warm_retrain(dut):
     wire = Wire(bench, "ba")
     state = {"run": True, "wiped": 0, "switch": None}
 
-    async def wipe_map_requests():
-        phase = await wire.frame(mapping)
-        while state["run"]:
-            first, _, decoded = await wire.next_flit(phase, mapping)
-            message = decoded.flit.sideband
-            if decoded.accepted and message.msg_type == MSG_MAP_REQ:
-                content = bytearray(decoded.content)
-                content[SIDEBAND] = bytes(8)
-                content = rebuild(bytes(content))
-                await wire.patch(first, flit_cycles(content, mapping, False, wire.num_lanes))
-                state["wiped"] += 1
-                state["switch"] = message.switch_flit
+    def wipe(first: int, fields: tuple) -> bool:
+        state["wiped"] += 1
+        state["switch"] = fields[3]
+        return True
 
-    cocotb.start_soon(wipe_map_requests())
+    cocotb.start_soon(wipe_map_requests(wire, mapping, state, wipe))
     bench.channel("ab", dead=1 << 5)
     start = int(dut.cycle.value)
     await wait_counter_step(bench, "b", regs.RETRAINS, 0, 4000)

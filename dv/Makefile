@@ -17,7 +17,7 @@ RUNS := fair11 fair31 fair14 fair72 fair255 resetfair fairness models rewind rev
 	util65 halfwidth repair2 twolanes review6 review2 review3 utilrand halfrandom starved review4 \
 	naks retrain reset2 repairtime review1 ctrllength regcollide regirq linkdown errors latency \
 	credits bringup traffic first regs spare0 ctrl0 halfclean resetctrl mapack idlegaps \
-	ctrlrate latemap
+	ctrlrate latemap newreq
 
 # Runs that fail on the current design for a fault in the design, reported by the summary
 # without failing it
@@ -115,6 +115,8 @@ rewind_MODULE := test_models
 rewind_FILTER := test_rewind_while|test_replay_of_flit
 latemap_MODULE := test_late_map
 latemap_FILTER := test_map_requests_lost
+newreq_MODULE := test_late_map
+newreq_FILTER := test_newer_request
 spare0_MODULE := test_smoke
 spare0_PARAMS := SPARE_EN=0
 ctrl0_MODULE := test_smoke

@@ -143,10 +143,10 @@ T1    Medium    Every MAP_REQ of a same-width repair  B repeats its request afte
                 warm-retrains after RETRAIN_LIMIT     next flit boundary, and the           cycles after the threshold event, no retrain. A
                 rejected flits.                       rejected-flit hold lasts until the    request lost for good retrains once per side after
                                                       acknowledgement or flit N + 64.       the bound.
-T2    Medium    With requests repeated past N, B      B repeats only its newest request,    Stated under Collisions. No top-level test makes a
-                could repeat request 1 after making   and a newer one replaces it. Its      second request while the first is unanswered.
-                request 2. A takes id 1 as new,       mask holds the lanes of the old one.
-                switches back to the older map, and
+T2    Medium    With requests repeated past N, B      B repeats only its newest request,    ``test_newer_request_replaces_unanswered_one``
+                could repeat request 1 after making   and a newer one replaces it. Its      (``make -C dv newreq``). The first request is wiped
+                request 2. A takes id 1 as new,       mask holds the lanes of the old one.  for good, B never repeats it after the second, A
+                switches back to the older map, and                                        switches once to the map of both lanes, no retrain.
                 the link retrains for nothing.
 T3    Low       At a late switch A may send a NOP     None. It costs one more rewind,       ``test_map_requests_lost_until_switch_flit``
                 stamped with the honoured epoch on    about one round trip, adds one to     (``make -C dv latemap``) measures the repair time

@@ -109,6 +109,112 @@ module kor_apb_checker #(
     assert property (!lane_err_clear[p] |=> lane_err_q[p] >= $past(lane_err_q[p]));
   end
 
+  // Cover points
+  localparam int unsigned IntPartnerCold = 7;
+  localparam int unsigned CntDropped = 7;
+
+  logic [IntBits-1:0] int_clear;
+
+  assign int_clear = access && pwrite && paddr == AddrIntStatus ? pwdata[IntBits-1:0] : '0;
+
+  property raised(logic [3:0] bit_index);
+    !int_status_q[bit_index] ##1 int_status_q[bit_index];
+  endproperty
+
+  property masked(logic [3:0] bit_index);
+    int_status_q[bit_index] && !int_enable_q[bit_index];
+  endproperty
+
+  property cleared(logic [3:0] bit_index);
+    int_status_q[bit_index] && int_clear[bit_index] ##1 !int_status_q[bit_index];
+  endproperty
+
+  // Interrupt sources raised, held while masked and cleared
+  cp_int_link_up_raised :
+  cover property (raised(4'd0));
+
+  cp_int_link_up_masked :
+  cover property (masked(4'd0));
+
+  cp_int_link_up_cleared :
+  cover property (cleared(4'd0));
+
+  cp_int_link_down_raised :
+  cover property (raised(4'd1));
+
+  cp_int_link_down_masked :
+  cover property (masked(4'd1));
+
+  cp_int_link_down_cleared :
+  cover property (cleared(4'd1));
+
+  cp_int_ack_needed_raised :
+  cover property (raised(4'd2));
+
+  cp_int_ack_needed_masked :
+  cover property (masked(4'd2));
+
+  cp_int_ack_needed_cleared :
+  cover property (cleared(4'd2));
+
+  cp_int_switched_raised :
+  cover property (raised(4'd3));
+
+  cp_int_switched_masked :
+  cover property (masked(4'd3));
+
+  cp_int_switched_cleared :
+  cover property (cleared(4'd3));
+
+  cp_int_retrain_raised :
+  cover property (raised(4'd4));
+
+  cp_int_retrain_masked :
+  cover property (masked(4'd4));
+
+  cp_int_retrain_cleared :
+  cover property (cleared(4'd4));
+
+  cp_int_threshold_raised :
+  cover property (raised(4'd5));
+
+  cp_int_threshold_masked :
+  cover property (masked(4'd5));
+
+  cp_int_threshold_cleared :
+  cover property (cleared(4'd5));
+
+  cp_int_ingress_error_raised :
+  cover property (raised(4'd6));
+
+  cp_int_ingress_error_masked :
+  cover property (masked(4'd6));
+
+  cp_int_ingress_error_cleared :
+  cover property (cleared(4'd6));
+
+  cp_int_partner_cold_raised :
+  cover property (raised(4'd7));
+
+  cp_int_partner_cold_masked :
+  cover property (masked(4'd7));
+
+  cp_int_partner_cold_cleared :
+  cover property (cleared(4'd7));
+
+  cp_int_proto_error_raised :
+  cover property (raised(4'd8));
+
+  cp_int_proto_error_masked :
+  cover property (masked(4'd8));
+
+  cp_int_proto_error_cleared :
+  cover property (cleared(4'd8));
+
+  // Partner cold restart that drops our unacknowledged flits
+  cp_reset_during_replay :
+  cover property (int_events[IntPartnerCold] && counter_inc[CntDropped] != '0);
+
 endmodule
 
 bind kor_apb_regs kor_apb_checker #(

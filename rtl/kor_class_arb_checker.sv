@@ -11,6 +11,7 @@ module kor_class_arb_checker
 ) (
     input logic                           clk,
     input logic                           rst_n,
+    input logic        [  NumClasses-1:0] ready,
     input logic                           flush,
     input logic                           link_ready,
     input logic                           cell0_tready,
@@ -213,6 +214,72 @@ module kor_class_arb_checker
   debt_repaid_on_turn :
   cover property (@(posedge clk) disable iff (!rst_n) turn_next != turn && deficit[turn_next] < 0);
 
+  // Cover points
+  localparam int unsigned RunWidth = 16;
+  localparam int unsigned StallCycles = 2048;
+  localparam logic [BucketWidth-1:0] SlotCharge = BucketWidth'(SlotBytes * 256);
+
+  logic [RunWidth-1:0] stall_run_q      [2];
+  logic [RunWidth-1:0] others_sent_q    [2];
+  logic [         1:0] stalled;
+  logic [         1:0] others_full;
+  logic [         1:0] cell_popped_q;
+  logic                control_popped_q;
+
+  // A run of cycles in which a cell class holds a slot without a credit, and the slots the
+  // other classes send meanwhile
+  always_comb begin
+    for (int c = 0; c < 2; c++) begin
+      stalled[c] = link_ready && ready[c] && available[c] == '0;
+      others_full[c] = stall_run_q[c] >= RunWidth'(StallCycles) &&
+          32'(others_sent_q[c]) * 8 >= 32'(stall_run_q[c]) * 7;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cell_popped_q    <= '0;
+      control_popped_q <= 1'b0;
+      for (int c = 0; c < 2; c++) begin
+        stall_run_q[c]   <= '0;
+        others_sent_q[c] <= '0;
+      end
+    end else begin
+      cell_popped_q    <= pop_classes;
+      control_popped_q <= control_popped;
+      for (int c = 0; c < 2; c++) begin
+        if (!stalled[c]) begin
+          stall_run_q[c]   <= '0;
+          others_sent_q[c] <= '0;
+        end else if (stall_run_q[c] != '1) begin
+          stall_run_q[c]   <= stall_run_q[c] + 1'b1;
+          others_sent_q[c] <= others_sent_q[c] + RunWidth'(pop_classes[1-c] || control_popped);
+        end
+      end
+    end
+  end
+
+  cp_stalled_class :
+  cover property (@(posedge clk) disable iff (!rst_n) others_full != '0);
+
+  // Credits run out with a slot waiting
+  cp_credit_out_cell0 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      link_ready && ready[0] && available[0] == '0 && cell_popped_q[0]);
+
+  cp_credit_out_cell1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      link_ready && ready[1] && available[1] == '0 && cell_popped_q[1]);
+
+  cp_credit_out_ctrl :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      link_ready && ready[2] && available[2] == '0 && control_popped_q);
+
+  // Control held back by the bucket while a cell class sends
+  cp_bucket_empty_ctrl_waiting :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      link_ready && bucket < SlotCharge && ready[2] && available[2] != '0 && pop_classes != '0);
+
 endmodule
 
 bind kor_class_arb kor_class_arb_checker #(
@@ -224,6 +291,7 @@ bind kor_class_arb kor_class_arb_checker #(
 ) u_class_arb_checker (
     .clk(clk),
     .rst_n(rst_n),
+    .ready(ready_next),
     .flush(link.flush),
     .link_ready(link.link_ready),
     .cell0_tready(s_cell0.tready),

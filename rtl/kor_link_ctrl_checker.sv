@@ -8,6 +8,24 @@ module kor_link_ctrl_checker
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
+    input logic                                  retrain_cmd,
+    input logic                                  retrain,
+    input logic                                  retrain_cold,
+    input logic                                  partner_training,
+    input logic                                  countdown_start,
+    input logic                                  cold,
+    input logic                                  partner_cold,
+    input logic                                  rx_verdict,
+    input logic                                  rx_accepted,
+    input logic        [              15:0]      rx_header_count,
+    input logic                                  rx_request,
+    input logic                                  rx_request_half,
+    input logic        [              15:0]      rx_request_flit,
+    input logic                                  retry_error,
+    input logic                                  credit_error,
+    input logic                                  rx_switch,
+    input logic                                  tx_switch,
+    input logic                                  ack_pending,
     input logic                                  tx_handoff,
     input logic                                  tx_flit_mode,
     input logic                                  tx_countdown_last,
@@ -193,6 +211,160 @@ module kor_link_ctrl_checker
     return ok;
   endfunction
 
+  // Cover points
+  localparam int unsigned FirstSpare = LogicalLanes;
+  localparam int unsigned HalfLanes = MaxLanes / 2;
+
+  function automatic int unsigned spares_in_use(input lane_index_t [LogicalLanes-1:0] select,
+                                                input logic reversed);
+    int unsigned count;
+    count = 0;
+    for (int l = 0; l < LogicalLanes; l++) begin
+      if ((reversed ? lane_index_t'(NumLanes - 1) - select[l] : select[l]) >=
+          lane_index_t'(FirstSpare))
+        count++;
+    end
+    return count;
+  endfunction
+
+  // Causes seen in the cycle before the controller raises its retrain
+  logic                             command_q;
+  logic                             rejected_q;
+  logic                             mismatch_q;
+  logic                             retry_error_q;
+  logic                             credit_error_q;
+  logic                             late_width_q;
+  logic                             late_width;
+  logic        [              15:0] request_flit_q;
+  logic                             request_late;
+  logic                             from_reset_q;
+  logic                             ack_waited_q;
+  logic                             half_after_ack_q;
+  logic                             switch_armed_q;
+  logic        [FlitCountWidth-1:0] switch_verdict_q;
+  int unsigned                      spares_used;
+  int unsigned                      rx_failed;
+
+  assign spares_used = spares_in_use(rx_select, rx_reversed);
+  assign rx_failed = $countones(rx_mask);
+  assign request_late = 16'(rx_request_flit - tx_count[15:0]) >= 16'h8000;
+  assign late_width = rx_flit_mode && rx_verdict && rx_accepted && rx_request &&
+      request_late && rx_request_half != tx_half;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      command_q        <= 1'b0;
+      rejected_q       <= 1'b0;
+      mismatch_q       <= 1'b0;
+      retry_error_q    <= 1'b0;
+      credit_error_q   <= 1'b0;
+      late_width_q     <= 1'b0;
+      request_flit_q   <= '0;
+      from_reset_q     <= 1'b1;
+      ack_waited_q     <= 1'b0;
+      half_after_ack_q <= 1'b0;
+      switch_armed_q   <= 1'b0;
+      switch_verdict_q <= '0;
+    end else begin
+      command_q <= retrain_cmd;
+      rejected_q <= link_ready && rx_verdict && !rx_accepted;
+      mismatch_q     <= link_ready && rx_verdict && rx_accepted &&
+          rx_header_count != 16'(rx_count - 1'b1);
+      retry_error_q <= link_ready && retry_error;
+      credit_error_q <= link_ready && credit_error;
+      late_width_q <= late_width;
+      if (rx_verdict && rx_accepted && rx_request) request_flit_q <= rx_request_flit;
+      if (link_ready) from_reset_q <= 1'b0;
+
+      if (tx_stop) ack_waited_q <= 1'b0;
+      else if (ack_pending) ack_waited_q <= 1'b1;
+
+      if (tx_stop) begin
+        half_after_ack_q <= 1'b0;
+      end else if (rx_switch && ack_waited_q && rx_target_half && !rx_half) begin
+        half_after_ack_q <= 1'b1;
+      end
+
+      // Flit N, the first on the new map, gets its verdict while the RX count reads N + 1
+      if (rx_switch) begin
+        switch_armed_q   <= 1'b1;
+        switch_verdict_q <= rx_count + FlitCountWidth'(2);
+      end else if (!rx_flit_mode || (rx_verdict && rx_count == switch_verdict_q) ||
+                   rx_count == switch_verdict_q + 1'b1) begin
+        switch_armed_q <= 1'b0;
+      end
+    end
+  end
+
+  // Retrain causes and their kind
+  cp_retrain_command :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      retrain && command_q && link_ready && !retrain_cold);
+
+  cp_retrain_rejected :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      retrain && rejected_q && !command_q && !retry_error_q && !credit_error_q && !retrain_cold);
+
+  cp_retrain_mismatch :
+  cover property (@(posedge clk) disable iff (!rst_n) retrain && mismatch_q && !retrain_cold);
+
+  cp_retrain_sets :
+  cover property (@(posedge clk) disable iff (!rst_n) partner_training && link_ready);
+
+  cp_retrain_retry_error :
+  cover property (@(posedge clk) disable iff (!rst_n) retrain && retrain_cold && retry_error_q);
+
+  cp_retrain_credit_error :
+  cover property (@(posedge clk) disable iff (!rst_n) retrain && retrain_cold && credit_error_q);
+
+  cp_retrain_die_reset :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      countdown_start && cold && from_reset_q && !partner_cold);
+
+  cp_retrain_partner_cold :
+  cover property (@(posedge clk) disable iff (!rst_n) countdown_start && partner_cold && !cold);
+
+  // Ways a map changes
+  cp_switch_agreed :
+  cover property (@(posedge clk) disable iff (!rst_n) tx_switch && tx_count[15:0] == request_flit_q);
+
+  cp_switch_late :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tx_switch && tx_count[15:0] != request_flit_q && tx_target_half == tx_half);
+
+  cp_switch_late_width :
+  cover property (@(posedge clk) disable iff (!rst_n) retrain && late_width_q);
+
+  cp_burst_on_switch :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      switch_armed_q && rx_verdict && !rx_accepted && rx_count == switch_verdict_q);
+
+  // Half width
+  cp_half_lower :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      link_ready && tx_half && tx_map[0] < lane_index_t'(HalfLanes));
+
+  cp_half_upper :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      link_ready && tx_half && tx_map[0] >= lane_index_t'(HalfLanes));
+
+  cp_third_lane_half :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      half_after_ack_q && rx_half && rx_verdict && rx_accepted && rx_failed >= 3);
+
+  // Reversal with spares
+  cp_reversal_spares0 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      link_ready && rx_reversed && !rx_half && spares_used == 0);
+
+  cp_reversal_spares1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      link_ready && rx_reversed && !rx_half && spares_used == 1);
+
+  cp_reversal_spares2 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      link_ready && rx_reversed && !rx_half && spares_used == 2);
+
 endmodule
 
 bind kor_link_ctrl kor_link_ctrl_checker #(
@@ -201,6 +373,24 @@ bind kor_link_ctrl kor_link_ctrl_checker #(
 ) u_link_ctrl_checker (
     .clk              (clk),
     .rst_n            (rst_n),
+    .retrain_cmd      (regs.cfg.retrain_cmd),
+    .retrain          (sideband_retrain),
+    .retrain_cold     (sideband_cold),
+    .partner_training (partner_training),
+    .countdown_start  (countdown_start),
+    .cold             (cold_q),
+    .partner_cold     (partner_cold),
+    .rx_verdict       (link.rx_flit_done),
+    .rx_accepted      (link.rx_accepted),
+    .rx_header_count  (link.rx_flit_count),
+    .rx_request       (rx_map_request),
+    .rx_request_half  (link.rx_sideband.half),
+    .rx_request_flit  (link.rx_sideband.switch_flit),
+    .retry_error      (link.tx_protocol_error || link.rx_protocol_error),
+    .credit_error     (link.credit_protocol_error),
+    .rx_switch        (rx_switch),
+    .tx_switch        (tx_switch),
+    .ack_pending      (ack_pending),
     .tx_handoff       (tx_handoff),
     .tx_flit_mode     (tx_state_q == TxFlit),
     .tx_countdown_last(tx_state_q == TxCountdown && ts_countdown_q == 8'd0),

@@ -11,6 +11,11 @@ module kor_retry_checker
     input logic   restart,
     // Each side reads only the ports of its own properties
     /* verilator lint_off UNUSEDSIGNAL */
+    input logic   nak_open,
+    input logic   nak_again,
+    input logic   nak_timer,
+    input logic   nak_close,
+    input logic   timer_rewind,
     input logic   handoff,
     input logic   send,
     input seq_t   seq,
@@ -94,6 +99,35 @@ module kor_retry_checker
 
   end
 
+  // Cover points
+  if (Transmit) begin : g_transmit_cover
+
+    cp_replay_timer_rewind :
+    cover property (@(posedge clk) disable iff (!rst_n) timer_rewind && link_ready);
+
+  end else begin : g_receive_cover
+
+    logic timer_asked_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || flush || nak_close || nak_open) timer_asked_q <= 1'b0;
+      else if (nak_timer) timer_asked_q <= 1'b1;
+    end
+
+    cp_nak_open :
+    cover property (@(posedge clk) disable iff (!rst_n) nak_open);
+
+    cp_nak_again :
+    cover property (@(posedge clk) disable iff (!rst_n) nak_again);
+
+    cp_nak_timer :
+    cover property (@(posedge clk) disable iff (!rst_n) nak_timer);
+
+    cp_nak_closed_after_timer :
+    cover property (@(posedge clk) disable iff (!rst_n) nak_close && timer_asked_q);
+
+  end
+
 endmodule
 
 bind kor_retry_tx kor_retry_checker #(
@@ -103,6 +137,11 @@ bind kor_retry_tx kor_retry_checker #(
     .rst_n(rst_n),
     .flush(link.flush),
     .restart(rewind),
+    .nak_open(1'b0),
+    .nak_again(1'b0),
+    .nak_timer(1'b0),
+    .nak_close(1'b0),
+    .timer_rewind(timer_rewind && !link.flush),
     .handoff(flit.valid),
     .send(flit.valid && flit.is_data),
     .seq(flit.seq),
@@ -123,6 +162,11 @@ bind kor_retry_rx kor_retry_checker #(
     .rst_n(rst_n),
     .flush(link.flush),
     .restart(1'b0),
+    .nak_open(open_epoch),
+    .nak_again(reopen && epoch_hit),
+    .nak_timer(reopen && timeout && !epoch_hit && !link.rx_new_epoch),
+    .nak_close(in_order && waiting),
+    .timer_rewind(1'b0),
     .handoff(flit.valid),
     .send(in_order),
     .seq(flit.seq),

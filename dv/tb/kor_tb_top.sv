@@ -1087,6 +1087,31 @@ module kor_tb_top #(
       .taken_tlast(b_m_ctrl_taken_tlast),
       .taken_tuser(b_m_ctrl_taken_tuser)
   );
+  // Cover points of the pins
+  kor_tb_cover u_cover (
+      .clk(clk),
+      .a_paddr(a_paddr),
+      .a_psel(a_psel),
+      .a_penable(a_penable),
+      .a_pwrite(a_pwrite),
+      .a_pready(a_pready),
+      .b_paddr(b_paddr),
+      .b_psel(b_psel),
+      .b_penable(b_penable),
+      .b_pwrite(b_pwrite),
+      .b_pready(b_pready),
+      .a_closing({
+        a_m_ctrl_tvalid && a_m_ctrl_tready && a_m_ctrl_tlast && a_m_ctrl_tuser,
+        a_m_cell1_tvalid && a_m_cell1_tready && a_m_cell1_tlast && a_m_cell1_tuser,
+        a_m_cell0_tvalid && a_m_cell0_tready && a_m_cell0_tlast && a_m_cell0_tuser
+      }),
+      .b_closing({
+        b_m_ctrl_tvalid && b_m_ctrl_tready && b_m_ctrl_tlast && b_m_ctrl_tuser,
+        b_m_cell1_tvalid && b_m_cell1_tready && b_m_cell1_tlast && b_m_cell1_tuser,
+        b_m_cell0_tvalid && b_m_cell0_tready && b_m_cell0_tlast && b_m_cell0_tuser
+      })
+  );
+
   assign protocol_violations = a_s_cell0_violations + a_m_cell0_violations + a_s_cell1_violations + a_m_cell1_violations + a_s_ctrl_violations + a_m_ctrl_violations + b_s_cell0_violations + b_m_cell0_violations + b_s_cell1_violations + b_m_cell1_violations + b_s_ctrl_violations + b_m_ctrl_violations;
 
 endmodule

@@ -18,9 +18,9 @@ COV_GPI_USERS := $(shell cocotb-config --libpython 2>/dev/null);$(shell $(SIM_PY
 COV_SOURCES := $(addprefix $(ROOT)/,$(shell sed -e '/^\/\//d' -e '/^$$/d' $(RTL_LISTS))) $(TB_SOURCES)
 
 # Same checks and random start state as the simulator runs: assertions on, every flop and
-# memory bit drawn from the seed.
-COV_VERILATOR_FLAGS := --timing --assert --coverage-line --x-initial unique --x-assign unique \
-	--timescale 1ns/1ps --vpi --public-flat-rw --prefix Vtop
+# memory bit drawn from the seed. The cp_ cover properties are counted as user coverage.
+COV_VERILATOR_FLAGS := --timing --assert --coverage-line --coverage-user --x-initial unique \
+	--x-assign unique --timescale 1ns/1ps --vpi --public-flat-rw --prefix Vtop
 COV_PLUSARGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # One model per parameter set, one simulation per test
@@ -58,7 +58,8 @@ coverage:
 		$(VERILATOR_COVERAGE) --annotate $(COV_BUILD)/annotated $(COV_BUILD)/merged.dat > /dev/null; \
 	fi; \
 	$(SIM_PYTHON) $(ROOT)/dv/coverage_report.py --root $(ROOT) --minimum $(COVERAGE_MIN) \
-		--waivers $(ROOT)/dv/coverage_waivers.txt --output $(COV_BUILD)/report.txt $(COV_BUILD)/merged.dat; \
+		--waivers $(ROOT)/dv/coverage_waivers.txt \
+		--cover-points $(ROOT)/dv/cover_points.txt --output $(COV_BUILD)/report.txt $(COV_BUILD)/merged.dat; \
 	report=$$?; \
 	if [ $$runs -ne 0 ] || [ $$checked -ne 0 ]; then \
 		echo "coverage: FAILED because some runs failed, and only the passing ones were merged"; exit 1; \

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the RTL from a merged Verilator coverage file."""
+"""Line and branch coverage of the RTL, and the cover points, from a merged Verilator coverage file."""
 
 import argparse
 import fnmatch
@@ -90,6 +90,60 @@ def read_points(path: str) -> dict:
     return points
 
 
+def read_cover_points(path: str) -> dict:
+    """Counts of the cp_ cover properties, summed over every instance that holds one."""
+    counts = defaultdict(int)
+    with open(path, encoding="utf-8", errors="replace") as handle:
+        for row in handle:
+            if not row.startswith("C '"):
+                continue
+            key, count = row[3:].rstrip("\n").rsplit("' ", 1)
+            fields = dict(item.split("\x02", 1) for item in key.split("\x01") if "\x02" in item)
+            name = fields.get("o", "")
+            if fields.get("t") == "user" and name.startswith("cp_"):
+                counts[name] += int(count)
+    return counts
+
+
+def read_point_list(path: str) -> dict:
+    """Expected cover points, each with its exclusion reason or an empty string."""
+    points = {}
+    with open(path, encoding="utf-8") as handle:
+        for number, row in enumerate(handle, 1):
+            row = row.strip()
+            if not row or row.startswith("#"):
+                continue
+            name, _, reason = (part.strip() for part in row.partition("|"))
+            where = f"{os.path.basename(path)}:{number}"
+            if not name.startswith("cp_") or ("|" in row and not reason):
+                raise ValueError(f"{where}: expected 'cp_name' or 'cp_name | reason'")
+            if name in points:
+                raise ValueError(f"{where}: {name} listed twice")
+            points[name] = reason
+    return points
+
+
+def check_cover_points(counts: dict, expected: dict) -> tuple:
+    """Table rows and problems: a point missing, never hit, or not in the list."""
+    rows, problems = [], []
+    width = max((len(name) for name in expected), default=10) + 2
+    for name, reason in expected.items():
+        if name not in counts:
+            rows.append(f"{name:<{width}}{'missing':>12}")
+            problems.append(f"cover point {name} is not in the coverage file")
+        elif reason:
+            rows.append(f"{name:<{width}}{counts[name]:>12}  excluded: {reason}")
+            if counts[name]:
+                problems.append(f"excluded cover point {name} was hit {counts[name]} times")
+        else:
+            rows.append(f"{name:<{width}}{counts[name]:>12}")
+            if not counts[name]:
+                problems.append(f"cover point {name} was never hit")
+    for name in sorted(set(counts) - set(expected)):
+        problems.append(f"cover point {name} is collected but not listed")
+    return rows, problems
+
+
 def read_waivers(path: str) -> list:
     waivers = []
     with open(path, encoding="utf-8") as handle:
@@ -124,6 +178,7 @@ def main() -> int:
     parser.add_argument("coverage", help="merged coverage.dat")
     parser.add_argument("--root", required=True, help="repository root")
     parser.add_argument("--waivers", required=True)
+    parser.add_argument("--cover-points", required=True, help="list of expected cp_ points")
     parser.add_argument("--minimum", type=float, default=90.0, help="percent, lines and branches")
     parser.add_argument("--output", help="full report, with the uncovered lines of every file")
     parser.add_argument("--least", type=int, default=6, help="files shown with uncovered lines")
@@ -134,6 +189,7 @@ def main() -> int:
         return 1
     try:
         waivers = read_waivers(args.waivers)
+        expected_points = read_point_list(args.cover_points)
     except (OSError, ValueError) as error:
         print(f"coverage: FAIL, {error}")
         return 1
@@ -217,15 +273,34 @@ def main() -> int:
                          + ", ".join(f"{line} {arm}" for line, arm in missed_arms))
         detail.append(block)
 
+    # Cover points of the test plan
+    counts = read_cover_points(args.coverage)
+    point_rows, point_problems = check_cover_points(counts, expected_points)
+    if not expected_points:
+        point_problems.append("the cover point list is empty")
+    excluded = sum(1 for reason in expected_points.values() if reason)
+    hit = sum(1 for name, reason in expected_points.items() if not reason and counts.get(name))
+    width = max((len(name) for name in expected_points), default=10) + 2
+    point_table = [f"{'Cover point':<{width}}{'Count':>12}"] + point_rows
+    point_summary = (f"cover points: {hit} of {len(expected_points) - excluded} hit, "
+                     f"{excluded} excluded")
+    problems.extend(point_problems)
+
     line_figure = percent(*totals["line"])
     branch_figure = percent(*totals["branch"])
     if totals["line"][1] == 0 or totals["branch"][1] == 0:
         problems.append("the merged file holds no RTL line or branch points")
-    passed = not problems and min(line_figure, branch_figure) >= args.minimum
+    figures_met = min(line_figure, branch_figure) >= args.minimum
+    passed = not problems and figures_met
     summary = (f"coverage: lines {line_figure:.1f}%, branches {branch_figure:.1f}%, "
-               f"{'meets' if passed else 'FAILS'} the minimum of {args.minimum:g}% each")
+               f"{'meets' if figures_met else 'FAILS'} the minimum of {args.minimum:g}% each, "
+               f"{hit} of {len(expected_points) - excluded} cover points hit, "
+               f"{'PASS' if passed else 'FAIL'}")
 
     print("\n".join(table))
+    print()
+    print("\n".join(point_table))
+    print(point_summary)
     if detail:
         print(f"\nLeast covered files ({len(detail)} with misses, all in "
               f"{args.output or 'the full report'}):")
@@ -236,7 +311,8 @@ def main() -> int:
 
     if args.output:
         with open(args.output, "w", encoding="utf-8") as handle:
-            everything = table + [""] + [row for block in detail for row in block]
+            everything = (table + [""] + point_table + [point_summary, ""]
+                          + [row for block in detail for row in block])
             handle.write("\n".join(everything + [""] + problems + [summary]) + "\n")
     return 0 if passed else 1
 

@@ -17,7 +17,7 @@ RUNS := fair11 fair31 fair14 fair72 resetfair fairness models rewind review5 rou
 	util65 halfwidth repair2 twolanes review6 review2 review3 utilrand halfrandom starved review4 \
 	naks retrain reset2 repairtime review1 ctrllength regcollide regirq linkdown errors latency \
 	credits bringup traffic first regs spare0 ctrl0 halfclean resetctrl mapack idlegaps \
-	ctrlrate
+	ctrlrate countmismatch crediterror statuswrite ctrlcredit
 
 # Runs that fail on the current design for a fault in the design, reported by the summary
 # without failing it
@@ -113,6 +113,14 @@ rewind_MODULE := test_models
 rewind_FILTER := test_rewind_while|test_replay_of_flit
 spare0_MODULE := test_smoke
 spare0_PARAMS := SPARE_EN=0
+countmismatch_MODULE := test_cover
+countmismatch_FILTER := test_flit_count_mismatch
+crediterror_MODULE := test_cover
+crediterror_FILTER := test_credit_count_out_of_range
+statuswrite_MODULE := test_cover
+statuswrite_FILTER := test_write_to_status
+ctrlcredit_MODULE := test_cover
+ctrlcredit_FILTER := test_control_credits_never
 ctrl0_MODULE := test_smoke
 ctrl0_PARAMS := CTRL_EN=0
 ctrl0_ENV := KOR_CTRL_EN=0

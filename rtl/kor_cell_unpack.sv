@@ -387,8 +387,9 @@ module kor_cell_unpack
   assign m_tvalid = rst_n && out_count_q != '0;
   assign m_tdata  = out_head.data;
   assign m_tkeep  = first_bytes(FillWidth'(out_head.count));
-  assign m_tlast  = out_head.last;
-  assign m_tuser  = out_head.user;
+  // The queue entries are not reset, so the flags are gated to be low without a beat
+  assign m_tlast  = m_tvalid && out_head.last;
+  assign m_tuser  = m_tvalid && out_head.user;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -154,6 +154,11 @@ module kor_ctrl_unpack
         out_count <= word_count;
       end
     end
+    // Of the output register only the flags are reset, so they are known before the first beat
+    if (!rst_n) begin
+      m_tlast <= 1'b0;
+      m_tuser <= 1'b0;
+    end
   end
 
   assign m_tvalid = rst_n && out_valid;

@@ -81,6 +81,11 @@ module kor_tb_channel #(
     for (int lane = 0; lane < NumLanes; lane++) begin
       random_state[lane] = 64'h1;
     end
+    // A wire carries no unknown value, and a four-state receiver must not see one from words
+    // that were never sent
+    for (int index = 0; index < LineDepth; index++) begin
+      line[index] = '0;
+    end
   end
 
   // Faults on each source_lane

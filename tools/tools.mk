@@ -24,5 +24,6 @@ SYNTH = TMPDIR=$(SYNTH_TMPDIR) $(GATESYN) $(TOOLS_DIR)/synth.tcl
 # Equivalence of a netlist against the design
 EQUIV = $(EQCHECK) --config
 
-# Simulator command line of the testbench
+# Simulator command lines of the testbench and of the gate-level runs
 include $(TOOLS_DIR)/sim.mk
+include $(TOOLS_DIR)/gls.mk

@@ -1,4 +1,5 @@
-# Korea-D2D adapter: lint, tests, elaboration check, formal proofs, protocol models and synthesis
+# Korea-D2D adapter: lint, tests, elaboration check, formal proofs, protocol models, synthesis
+# and gate-level simulation
 
 include tools/tools.mk
 
@@ -17,7 +18,7 @@ PARAMS_ctrl_off := CTRL_EN=0
 VERILATOR ?= verilator
 SLANG ?= slang
 
-.PHONY: all lint test elab formal model synth clean coverage mutants
+.PHONY: all lint test elab formal model synth clean coverage mutants gls
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
@@ -58,6 +59,11 @@ model:
 synth:
 	mkdir -p $(BUILD_DIR)/synth
 	$(SYNTH) $(BUILD_DIR)/synth
+
+# Gate-level runs on the synthesized netlist of the default build (outside CI)
+gls: synth
+	$(MAKE) -C dv -f gls.mk NETLIST=$(abspath $(BUILD_DIR))/synth/kor_d2d_adapter.v \
+		GLS_BUILD=$(abspath $(BUILD_DIR))/gls
 
 clean:
 	rm -rf $(BUILD_DIR)

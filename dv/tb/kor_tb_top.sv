@@ -354,6 +354,12 @@ module kor_tb_top #(
   always @(posedge clk) cycle <= cycle + 1;
 
   // Adapter A
+  // With KOR_NETLIST_A defined, A is the synthesized netlist of the default build, renamed
+  // to kor_d2d_adapter_netlist so that it can sit beside the RTL of B. The bound checkers
+  // name RTL modules, so they reach B alone.
+`ifdef KOR_NETLIST_A
+  kor_d2d_adapter_netlist u_adapter_a (
+`else
   kor_d2d_adapter #(
       .SPARE_EN(SPARE_EN),
       .CTRL_EN(CTRL_EN),
@@ -361,6 +367,7 @@ module kor_tb_top #(
       .CTRL_BUF_SLOTS(CTRL_BUF_SLOTS),
       .DESKEW_MAX(DESKEW_MAX)
   ) u_adapter_a (
+`endif
       .clk(clk),
       .rst_n(rst_a_n),
       .s_cell0_tdata(a_s_cell0_tdata),

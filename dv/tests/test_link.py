@@ -265,6 +265,11 @@ async def first_cycle_access(bench: Bench, names) -> None:
         bench.sides[name].reset.value = 0
     await ClockCycles(dut.clk, 8)
     await FallingEdge(dut.clk)
+    for name in names:
+        for cls in CLASSES:
+            for signal in ("tvalid", "tlast", "tuser"):
+                value = str(getattr(dut, f"{name}_m_{cls}_{signal}").value)
+                assert value == "0", f"{name}_m_{cls}_{signal} is {value} after reset"
     holders = {}
     for name in names:
         bench.sides[name].reset.value = 1

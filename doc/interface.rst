@@ -121,7 +121,11 @@ of the flops at power-up.
 While ``rst_n`` is low no port accepts a transfer. ``s_*_tready``,
 ``m_*_tvalid`` and ``pready`` are low in every cycle in which ``rst_n`` is low,
 also in the cycle before the first rising edge that samples it. From that edge
-on, ``phy_tx_data`` is all zeros and every other output holds its reset value.
+on, ``phy_tx_data`` is all zeros and every other control output (``tready``,
+``tvalid``, ``tlast``, ``tuser``, ``pready``, ``pslverr`` and ``irq``) holds its
+reset value. The data fields of an egress port (``tdata`` and ``tkeep``) are
+not reset and may be unknown until the port's first beat, as usual for a
+stream whose ``tvalid`` is low.
 
 We call the first cycle after reset the cycle that follows the last rising edge
 at which ``rst_n`` was sampled low. An access in that cycle sees the following.

@@ -1,4 +1,5 @@
 // Bound checkers, read after the design sources by simulation and lint
+rtl/kor_class_fifo_checker.sv
 rtl/kor_class_arb_checker.sv
 rtl/kor_rx_class_buf_checker.sv
 rtl/kor_retry_checker.sv

@@ -22,6 +22,7 @@ module kor_class_arb_checker
     input logic                           slot_take,
     input logic        [             1:0] offer_class,
     input credit_t                        available     [NumClasses],
+    input credit_t                        sent          [NumClasses],
     input logic        [             1:0] pop_classes,
     input logic                           control_popped,
     input logic                           tokens_next,
@@ -196,6 +197,23 @@ module kor_class_arb_checker
       && !(eligible[NumClasses-1] && tokens_next) |=> slot_valid && offer_class == {1'b0, turn})
   else $error("the cell class with the turn was passed over");
 
+  // Formal twins: one credit per slot taken
+  for (genvar c = 0; c < NumClasses; c++) begin : g_spent
+    credit_t taken;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || flush) begin
+        taken <= '0;
+      end else if (slot_valid && slot_take && slot_desc.cls == class_e'(c)) begin
+        taken <= taken + 1'b1;
+      end
+    end
+
+    spent_once :
+    assert property (@(posedge clk) disable iff (!rst_n) sent[c] == taken)
+    else $error("class %0d spent %0d credits for %0d slots taken", c, sent[c], taken);
+  end
+
   // Scheduling cases
   control_priority_seen :
   cover property (@(posedge clk) disable iff (!rst_n) control_popped && tokens_next);
@@ -235,6 +253,7 @@ bind kor_class_arb kor_class_arb_checker #(
     .slot_take(slot.take),
     .offer_class(offer_class),
     .available(available),
+    .sent(sent),
     .pop_classes(pop[1:0]),
     .control_popped(pop[2]),
     .tokens_next(tokens_next),

@@ -557,6 +557,67 @@ module kor_tb_top #(
       .total(ba_latency_total)
   );
 
+  // Credit loops across the link, one per class and direction
+  for (genvar c = 0; c < 2; c++) begin : g_cell_credit
+    kor_tb_credit_checker #(
+        .Pool(CELL_BUF_SLOTS)
+    ) u_credit_ab (
+        .clk(clk),
+        .sender_rst_n(rst_a_n),
+        .sender_flush(u_adapter_a.link_if.flush),
+        .take(u_adapter_a.u_class_arb.pop[c]),
+        .available(u_adapter_a.u_class_arb.available[c]),
+        .receiver_rst_n(rst_b_n),
+        .receiver_flush(u_adapter_b.link_if.flush),
+        .accept(u_adapter_b.u_rx_class_buf.g_cell[c].u_store.accept),
+        .occupancy(kor_pkg::credit_t'(u_adapter_b.u_rx_class_buf.g_cell[c].u_store.occupancy))
+    );
+
+    kor_tb_credit_checker #(
+        .Pool(CELL_BUF_SLOTS)
+    ) u_credit_ba (
+        .clk(clk),
+        .sender_rst_n(rst_b_n),
+        .sender_flush(u_adapter_b.link_if.flush),
+        .take(u_adapter_b.u_class_arb.pop[c]),
+        .available(u_adapter_b.u_class_arb.available[c]),
+        .receiver_rst_n(rst_a_n),
+        .receiver_flush(u_adapter_a.link_if.flush),
+        .accept(u_adapter_a.u_rx_class_buf.g_cell[c].u_store.accept),
+        .occupancy(kor_pkg::credit_t'(u_adapter_a.u_rx_class_buf.g_cell[c].u_store.occupancy))
+    );
+  end
+
+  if (CTRL_EN) begin : g_ctrl_credit
+    kor_tb_credit_checker #(
+        .Pool(CTRL_BUF_SLOTS)
+    ) u_credit_ab (
+        .clk(clk),
+        .sender_rst_n(rst_a_n),
+        .sender_flush(u_adapter_a.link_if.flush),
+        .take(u_adapter_a.u_class_arb.pop[2]),
+        .available(u_adapter_a.u_class_arb.available[2]),
+        .receiver_rst_n(rst_b_n),
+        .receiver_flush(u_adapter_b.link_if.flush),
+        .accept(u_adapter_b.u_rx_class_buf.g_ctrl.u_store.accept),
+        .occupancy(kor_pkg::credit_t'(u_adapter_b.u_rx_class_buf.g_ctrl.u_store.occupancy))
+    );
+
+    kor_tb_credit_checker #(
+        .Pool(CTRL_BUF_SLOTS)
+    ) u_credit_ba (
+        .clk(clk),
+        .sender_rst_n(rst_b_n),
+        .sender_flush(u_adapter_b.link_if.flush),
+        .take(u_adapter_b.u_class_arb.pop[2]),
+        .available(u_adapter_b.u_class_arb.available[2]),
+        .receiver_rst_n(rst_a_n),
+        .receiver_flush(u_adapter_a.link_if.flush),
+        .accept(u_adapter_a.u_rx_class_buf.g_ctrl.u_store.accept),
+        .occupancy(kor_pkg::credit_t'(u_adapter_a.u_rx_class_buf.g_ctrl.u_store.occupancy))
+    );
+  end
+
   // Adapter A port counters and checkers
   kor_tb_port_counter #(
       .Bytes(64)

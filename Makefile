@@ -1,6 +1,7 @@
-# Korea-D2D adapter: lint, tests, elaboration check, formal proofs, protocol models and synthesis
+# Korea-D2D adapter: lint, tests, elaboration check, formal proofs, protocol models, synthesis and layout
 
 include tools/tools.mk
+include tools/pnr.mk
 
 TOP := kor_d2d_adapter
 RTL_LIST := rtl/kor_d2d_adapter.f
@@ -17,7 +18,7 @@ PARAMS_ctrl_off := CTRL_EN=0
 VERILATOR ?= verilator
 SLANG ?= slang
 
-.PHONY: all lint test elab formal model synth clean coverage mutants
+.PHONY: all lint test elab formal model synth pnr clean coverage mutants
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
@@ -58,6 +59,13 @@ model:
 synth:
 	mkdir -p $(BUILD_DIR)/synth
 	$(SYNTH) $(BUILD_DIR)/synth
+
+# Layout of the synthesized netlist, and its routed netlist for the equivalence check
+pnr: synth
+	mkdir -p $(PNR_DIR)
+	$(PNR_FLOW) $(PNR_TARGET)
+	cp $(PNR_RESULTS)/6_final.v $(PNR_DIR)/$(TOP)_routed.v
+	$(PNR_CHECK) $(PNR_DIR)
 
 clean:
 	rm -rf $(BUILD_DIR)

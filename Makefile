@@ -1,7 +1,8 @@
-# Korea-D2D adapter: lint, tests, elaboration check, formal proofs, protocol models, synthesis
-# and gate-level simulation
+# Korea-D2D adapter: lint, tests, elaboration check, formal proofs, protocol models, synthesis,
+# layout and gate-level simulation
 
 include tools/tools.mk
+include tools/pnr.mk
 
 TOP := kor_d2d_adapter
 RTL_LIST := rtl/kor_d2d_adapter.f
@@ -18,7 +19,7 @@ PARAMS_ctrl_off := CTRL_EN=0
 VERILATOR ?= verilator
 SLANG ?= slang
 
-.PHONY: all lint test elab formal model synth clean coverage mutants gls
+.PHONY: all lint test elab formal model synth pnr gls clean coverage mutants
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
@@ -64,6 +65,13 @@ synth:
 gls: synth
 	$(MAKE) -C dv -f gls.mk NETLIST=$(abspath $(BUILD_DIR))/synth/kor_d2d_adapter.v \
 		GLS_BUILD=$(abspath $(BUILD_DIR))/gls
+
+# Layout of the synthesized netlist, and its routed netlist for the equivalence check
+pnr: synth
+	mkdir -p $(PNR_DIR)
+	$(PNR_FLOW) $(PNR_TARGET)
+	cp $(PNR_RESULTS)/6_final.v $(PNR_DIR)/$(TOP)_routed.v
+	$(PNR_CHECK) $(PNR_DIR)
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -120,6 +120,7 @@ module kor_apb_regs
   logic [           23:0]                window_q;
   logic [           15:0]                threshold_q;
   logic [           15:0]                lead_q;
+  logic [           15:0]                lead_used_q;
   logic [           15:0]                replay_timeout_q;
   logic [           15:0]                retrain_limit_q;
   logic [            7:0]                weight0_q;
@@ -255,6 +256,16 @@ module kor_apb_regs
     end
   end
 
+  // A written 0 of LEAD is taken as 1 at the write rather than at the output, so that the
+  // compare stays off the sideband's switch-flit adder
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lead_used_q <= LeadReset;
+    end else if (write && word == AddrLead) begin
+      lead_used_q <= (pwdata[15:0] == '0) ? 16'd1 : pwdata[15:0];
+    end
+  end
+
   // Command pulses
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -274,7 +285,7 @@ module kor_apb_regs
     regs.cfg.mgmt_ack       = mgmt_ack_pulse_q;
     regs.cfg.window         = (window_q == '0) ? 24'd1 : window_q;
     regs.cfg.threshold      = (threshold_q == '0) ? 16'd1 : threshold_q;
-    regs.cfg.lead           = lead_q;
+    regs.cfg.lead           = lead_used_q;
     regs.cfg.replay_timeout = replay_timeout_q;
     regs.cfg.retrain_limit  = retrain_limit_q;
     regs.cfg.weight0        = (weight0_q == '0) ? 8'd1 : weight0_q;

@@ -105,7 +105,7 @@ module kor_sideband #(
 
   assign full_ok = map_full_ok(candidate_q, NumLanes);
   assign half_ok = SpareEn && map_half_ok(candidate_q, NumLanes);
-  assign lead_flits = lead == 16'd0 ? 16'd1 : lead;
+  assign lead_flits = lead;  // never 0, the register block takes a written 0 as 1
 
   assign threshold_bit = threshold ? lane_mask_t'(1) << (rx_reversed ?
       lane_index_t'(NumLanes - 1) - threshold_lane : threshold_lane) : '0;

@@ -1,8 +1,17 @@
 # Synthesis of kor_d2d_adapter for ASAP7, RVT cells at the slow corner.
-# Words: output folder, then optional NAME=VALUE parameter overrides.
+# Words: output folder, then NAME=VALUE parameter overrides, -units and -stages.
 
 set out_dir [file normalize [lindex $argv 0]]
-set overrides [lrange $argv 1 end]
+set overrides {}
+set keep_units 0
+set write_stages 0
+foreach word [lrange $argv 1 end] {
+  switch -- $word {
+    -units {set keep_units 1}
+    -stages {set write_stages 1}
+    default {lappend overrides $word}
+  }
+}
 set repo [file normalize [file join [file dirname [info script]] ..]]
 set platform [file join $::env(FLOW_HOME) platforms asap7]
 set lib_dir [file join $platform lib NLDM]
@@ -74,6 +83,14 @@ foreach line [split [read $list] "\n"] {
 }
 close $list
 
+# Units
+# Every module is kept for the report by unit, but logic is optimised across the borders and
+# only then grouped into modules. This gives the flat run's cells, area and slack, where keeping
+# the units alone cost 280 ps of slack.
+if {$keep_units} {
+  set_keep_hierarchy -all -across
+}
+
 set parameters {}
 foreach override $overrides {
   lappend parameters -parameter $override
@@ -81,7 +98,14 @@ foreach override $overrides {
 read_rtl -top kor_d2d_adapter -ignore_assertions {*}$parameters {*}$sources
 
 read_sdc [file join $repo syn kor_d2d_adapter.sdc]
-synthesize -effort $effort
+# The inner stages guide the equivalence check and leave the netlist as it is
+if {$write_stages} {
+  file delete -force [file join $out_dir stages]
+  synthesize -effort $effort -stages [file join $out_dir stages]
+  write_reference -findings [file join $out_dir reference.findings] [file join $out_dir reference.v]
+} else {
+  synthesize -effort $effort
+}
 
 # Netlist and reports
 write_netlist [file join $out_dir kor_d2d_adapter.v]
@@ -96,5 +120,39 @@ report_estimate -path_count 4 > [file join $out_dir estimate.rpt]
 report_check_types > [file join $out_dir design_rules.rpt]
 report_checks -from [get_ports rst_n] -path_count 4 -format end > [file join $out_dir reset_paths.rpt]
 report_self_check > [file join $out_dir self_check.rpt]
+
+# Cells, flops, macros and area by unit, the rest under top
+if {$keep_units} {
+  set units {
+    u_class_arb u_retry_tx u_flit_pack u_remap_tx u_deskew u_lane_monitor u_remap_rx
+    u_flit_unpack u_retry_rx u_rx_class_buf u_link_ctrl u_apb_regs
+  }
+  set table [open [file join $out_dir units.rpt] w]
+  puts $table [format "%-16s %8s %8s %8s %12s" unit cells flops macros area]
+  set rest [get_cells *]
+  foreach unit [concat $units top] {
+    if {$unit eq "top"} {
+      set cells $rest
+    } else {
+      set cells [get_cells $unit/*]
+      set rest [delete_from_list $rest $cells]
+    }
+    set flops 0
+    set macros 0
+    set area 0.0
+    foreach cell $cells {
+      if {[string match DFF* [get_property $cell ref_name]]} {
+        incr flops
+      }
+      if {[get_property $cell is_macro]} {
+        incr macros
+      }
+      set area [expr {$area + [get_property $cell area]}]
+    }
+    puts $table [format "%-16s %8d %8d %8d %12.1f" $unit [llength $cells] $flops $macros $area]
+  }
+  close $table
+}
+
 report_results
 report_worst_slack -max

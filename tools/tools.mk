@@ -16,13 +16,19 @@ MACRO_VIEWS := $(sort $(wildcard $(REPO_DIR)/syn/macros/*.sv))
 ELAB = $(GATESYN) lint --top kor_d2d_adapter --rules chip --no-latches \
 	$(foreach view,$(MACRO_VIEWS),--ours $(view)) --empty-blackboxes
 
-# Synthesis of the full-size design: script, output folder. SYNTH_THREADS and SYNTH_EFFORT
-# in the environment override the script's 8 threads and medium effort.
+# Synthesis of the full-size design: script, output folder, overrides. SYNTH_THREADS and
+# SYNTH_EFFORT in the environment override the script's 8 threads and medium effort.
+# SYNTH_STAGES adds the inner stages and the reference for equivalence, SYNTH_UNITS the
+# report by unit.
 SYNTH_TMPDIR ?= /tmp
 SYNTH = TMPDIR=$(SYNTH_TMPDIR) $(GATESYN) $(TOOLS_DIR)/synth.tcl
+SYNTH_STAGES := -stages
+SYNTH_UNITS := -units
 
-# Equivalence of a netlist against the design
-EQUIV = $(EQCHECK) --config
+# Equivalence of a netlist against the design: netlist, synthesis folder with the reference
+# and stages, run folder. EQUIV_BUDGET_S and EQUIV_THREADS set the wall-clock budget (3000 s)
+# and the threads (2).
+EQUIV = EQCHECK=$(EQCHECK) $(TOOLS_DIR)/equiv.sh
 
 # Simulator command line of the testbench
 include $(TOOLS_DIR)/sim.mk

@@ -17,8 +17,8 @@ PARAMS_ctrl_off := CTRL_EN=0
 VERILATOR ?= verilator
 SLANG ?= slang
 
-.PHONY: all lint test elab formal model synth clean coverage mutants
-.PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint test elab formal model synth synth-units equiv clean coverage mutants
+.PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(BUILDS))
 
 all: lint test elab
 
@@ -55,9 +55,29 @@ formal:
 model:
 	$(MAKE) -C model
 
-synth:
-	mkdir -p $(BUILD_DIR)/synth
-	$(SYNTH) $(BUILD_DIR)/synth
+# Synthesis of every build, each into its own folder. The default build also keeps what the
+# equivalence check needs.
+synth: $(addprefix synth-,$(BUILDS))
+
+synth-default:
+	$(SYNTH) $(BUILD_DIR)/synth $(SYNTH_STAGES)
+
+synth-spare_off synth-ctrl_off: synth-%:
+	$(SYNTH) $(BUILD_DIR)/synth-$* $(PARAMS_$*)
+
+# Cells, flops and area of the default build by unit (units.rpt)
+synth-units:
+	$(SYNTH) $(BUILD_DIR)/synth-units $(SYNTH_UNITS)
+
+# Equivalence of a netlist against the RTL, outside CI. NETLIST may name a routed netlist.
+NETLIST ?= $(BUILD_DIR)/synth/$(TOP).v
+EQUIV_DIR ?= $(BUILD_DIR)/equiv/$(basename $(notdir $(NETLIST)))
+
+equiv: $(BUILD_DIR)/synth/reference.v
+	$(EQUIV) $(NETLIST) $(BUILD_DIR)/synth $(EQUIV_DIR)
+
+$(BUILD_DIR)/synth/reference.v:
+	$(MAKE) synth-default
 
 clean:
 	rm -rf $(BUILD_DIR)

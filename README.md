@@ -71,6 +71,33 @@ All figures come from two adapters joined by a 16-cycle channel model (seed 1), 
 
 Synthesis maps the replay buffer to 8 `fakeram7_128x64` macros, each cell RX buffer to 8 `fakeregfile_128x64` and the control RX buffer to 12 `fakeregfile_32x46`. Its slack comes from the path report of the synthesis tool, which assumes an ideal clock and wires from fan-out alone, and hold is not timed there.
 
+## Synthesis by unit
+
+The table divides the synthesized default build (ASAP7 slow corner, 2,500 ps) among the submodule instances of `kor_d2d_adapter`, as measured by `make synth-units`. That run keeps every module in the netlist but lets synthesis optimise across the module borders, so its totals and slack are exactly those of `make synth`. Logic that synthesis shares between units is counted at the top level, and the area includes the macros.
+
+| Unit | Instance | Cells | Flops | Macros | Area (um2) |
+|---|---|---:|---:|---:|---:|
+| Class arbiter with cell and control packers | `u_class_arb` | 39,499 | 8,338 | | 5,716 |
+| Retry TX with the replay buffer | `u_retry_tx` | 15,206 | 6,360 | 8 | 5,612 |
+| Flit packer | `u_flit_pack` | 13,417 | 2,624 | | 2,261 |
+| TX remap | `u_remap_tx` | 20,233 | 2,076 | | 3,021 |
+| Deskew | `u_deskew` | 22,325 | 7,560 | | 3,702 |
+| Lane monitor | `u_lane_monitor` | 5,450 | 547 | | 776 |
+| RX remap | `u_remap_rx` | 10,850 | 2,004 | | 1,695 |
+| Flit unpacker | `u_flit_unpack` | 24,109 | 4,206 | | 3,703 |
+| Retry RX | `u_retry_rx` | 2,080 | 573 | | 358 |
+| RX class buffers | `u_rx_class_buf` | 58,508 | 13,060 | 28 | 13,786 |
+| Link controller with sideband and training | `u_link_ctrl` | 12,017 | 2,399 | | 1,677 |
+| Registers | `u_apb_regs` | 5,869 | 1,409 | | 805 |
+| Top level (logic shared between units) | | 21,667 | | | 1,622 |
+| Total | | 251,230 | 51,156 | 36 | 44,733 |
+
+The three largest flop holders are these:
+
+- The RX class buffers keep only slot data in their register-file macros. Each cell class holds its 128 slot descriptors in flops, and its egress has a three-slot skid, a 128-byte realignment ring and a two-beat output queue, about 5,500 flops per cell class.
+- The class arbiter registers each 512-bit cell port beat and builds a partial 64-byte slot, with a two-entry queue of beats and another of finished slots behind it, about 3,200 flops per cell port. The control packer adds 1,720 flops for the same stages.
+- The deskew unit keeps a history line of nine 40-bit words with their lock bits on each of the 18 RX lanes (6,642 flops), from which the training-set finder reads four words and the aligned word is picked at the lane's delay.
+
 ## Known issues
 
 - Place and route (`make pnr`), equivalence of the netlist against the RTL and gate-level simulation from unknown state are not built yet, so hold timing and timing after placement are unchecked.

@@ -54,11 +54,6 @@ threads: $threads
 budget_wall_s: $budget
 EOF
 
-# Tap and fill cells of a layout have no function and no Liberty view
-if grep -qE '^ *(TAPCELL|FILLER|DECAP)[A-Za-z0-9_]* ' "$run_dir/in/net.v"; then
-  echo "ignored_cells: ['TAPCELL*', 'FILLER*', 'DECAP*']" >> "$run_dir/job.yaml"
-fi
-
 cd "$run_dir"
 start=$(date +%s)
 status=0

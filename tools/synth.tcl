@@ -86,7 +86,7 @@ close $list
 # Units
 # Every module is kept for the report by unit, but logic is optimised across the borders and
 # only then grouped into modules. This gives the flat run's cells, area and slack, where keeping
-# the units alone cost 280 ps of slack.
+# just the twelve units as borders cost 280 ps of slack.
 if {$keep_units} {
   set_keep_hierarchy -all -across
 }
@@ -98,6 +98,7 @@ foreach override $overrides {
 read_rtl -top kor_d2d_adapter -ignore_assertions {*}$parameters {*}$sources
 
 read_sdc [file join $repo syn kor_d2d_adapter.sdc]
+
 # The inner stages guide the equivalence check and leave the netlist as it is
 if {$write_stages} {
   file delete -force [file join $out_dir stages]

@@ -81,29 +81,34 @@ module kor_sideband #(
     RepairLate
   } repair_state_e;
 
+  // A signed flit position, wide enough for the most negative start (1 - LEAD) and saturated
+  // well past the late bound
+  localparam int unsigned PositionWidth = 17;
+  localparam int unsigned PositionLimit = 2 * MapReqLateFlits;
+
   // Receiver repair
-  repair_state_e                      repair_q;
-  lane_mask_t                         candidate_q;
-  logic                               candidate_used_q;
-  logic                               full_ok;
-  logic                               half_ok;
-  logic          [               3:0] request_id_q;
-  lane_mask_t                         request_mask_q;
-  logic                               request_half_q;
-  logic          [              15:0] switch_flit_q;
-  logic          [FlitCountWidth-1:0] last_flit_q;
-  logic          [              15:0] lead_flits;
-  logic          [FlitCountWidth-1:0] past_last;
-  logic                               switch_due;
-  logic                               late_over;
-  logic                               answered;
+  repair_state_e                     repair_q;
+  lane_mask_t                        candidate_q;
+  logic                              candidate_used_q;
+  logic                              full_ok;
+  logic                              half_ok;
+  logic          [              3:0] request_id_q;
+  lane_mask_t                        request_mask_q;
+  logic                              request_half_q;
+  logic          [             15:0] switch_flit_q;
+  logic          [PositionWidth-1:0] position_q;
+  logic          [             15:0] lead_flits;
+  logic          [PositionWidth-1:0] position_start;
+  logic                              switch_due;
+  logic                              late_over;
+  logic                              answered;
 
   // Lanes whose threshold event came while a repair was under way
-  lane_mask_t                         threshold_bit;
-  lane_mask_t                         held_q;
-  lane_mask_t                         held_open;
-  lane_mask_t                         held_pick;
-  lane_mask_t                         taken_bit;
+  lane_mask_t                        threshold_bit;
+  lane_mask_t                        held_q;
+  lane_mask_t                        held_open;
+  lane_mask_t                        held_pick;
+  lane_mask_t                        taken_bit;
 
   assign full_ok = map_full_ok(candidate_q, NumLanes);
   assign half_ok = SpareEn && map_half_ok(candidate_q, NumLanes);
@@ -114,10 +119,11 @@ module kor_sideband #(
   assign held_open = held_q & ~rx_mask;
   assign held_pick = held_open & (~held_open + lane_mask_t'(1));
 
-  // The last flit on the old map has number N - 1, and the flit ending now has the number of
-  // flits completed so far
-  assign past_last = rx_flit_number - last_flit_q;
-  assign switch_due = !past_last[FlitCountWidth-1];
+  // Flit position against the last flit on the old map (N - 1), counted from the decision. It
+  // stands for the flit count less N - 1 but is kept in a register of its own, because that
+  // 32-bit difference fed the RX map select through a carry chain and missed 400 MHz.
+  assign position_start = PositionWidth'(rx_flit_end) - PositionWidth'(lead_flits - 16'd1);
+  assign switch_due = !position_q[PositionWidth-1];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -128,7 +134,7 @@ module kor_sideband #(
       request_mask_q   <= '0;
       request_half_q   <= 1'b0;
       switch_flit_q    <= '0;
-      last_flit_q      <= '0;
+      position_q       <= '0;
       rx_load          <= 1'b0;
       rx_mask_update   <= 1'b0;
       rx_new_epoch     <= 1'b0;
@@ -140,6 +146,10 @@ module kor_sideband #(
       rx_new_epoch   <= 1'b0;
       link_down      <= 1'b0;
       ev_ack_needed  <= 1'b0;
+      if (rx_flit_end && (position_q[PositionWidth-1] ||
+                          position_q < PositionWidth'(PositionLimit))) begin
+        position_q <= position_q + 1'b1;
+      end
       if (restart || !link_ready) begin
         repair_q <= RepairIdle;
       end else begin
@@ -167,7 +177,7 @@ module kor_sideband #(
               rx_load        <= 1'b1;
               request_id_q   <= request_id_q + 1'b1;
               switch_flit_q  <= rx_flit_number[15:0] + lead_flits;
-              last_flit_q    <= rx_flit_number + FlitCountWidth'(lead_flits) - 1'b1;
+              position_q     <= position_start;
             end else if (!rx_half && half_ok) begin
               request_mask_q <= candidate_q;
               request_half_q <= 1'b1;
@@ -184,7 +194,7 @@ module kor_sideband #(
               rx_load       <= 1'b1;
               request_id_q  <= request_id_q + 1'b1;
               switch_flit_q <= rx_flit_number[15:0] + lead_flits;
-              last_flit_q   <= rx_flit_number + FlitCountWidth'(lead_flits) - 1'b1;
+              position_q    <= position_start;
             end
           end
           RepairActive: begin
@@ -313,8 +323,8 @@ module kor_sideband #(
   // flit N + 64 has ended, so that a copy A takes late can still be applied and acknowledged.
   assign answered = sideband.msg_type == MsgMapReq && rx_flit_done && rx_map_ack_valid &&
       rx_map_ack_id == sideband.id;
-  assign late_over = rx_flit_end && !past_last[FlitCountWidth-1] &&
-      past_last > FlitCountWidth'(MapReqLateFlits);
+  assign late_over = rx_flit_end && !position_q[PositionWidth-1] &&
+      position_q > PositionWidth'(MapReqLateFlits);
 
   // Retrain triggers
   logic [15:0] rejected_q;

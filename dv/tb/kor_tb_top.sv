@@ -564,7 +564,9 @@ module kor_tb_top #(
       .total(ba_latency_total)
   );
 
-  // Credit loops across the link, one per class and direction
+  // Credit loops across the link, one per class and direction. They read both adapters'
+  // internals, so a netlist A leaves them out.
+`ifndef KOR_NETLIST_A
   for (genvar c = 0; c < 2; c++) begin : g_cell_credit
     kor_tb_credit_checker #(
         .Pool(CELL_BUF_SLOTS)
@@ -624,6 +626,7 @@ module kor_tb_top #(
         .occupancy(kor_pkg::credit_t'(u_adapter_a.u_rx_class_buf.g_ctrl.u_store.occupancy))
     );
   end
+`endif
 
   // Adapter A port counters and checkers
   kor_tb_port_counter #(

@@ -1,4 +1,4 @@
-# Korea-D2D die-to-die link adapter
+# Korea-D2D die-to-die link adapter, release 1.0
 
 Korea-D2D joins the core die of a switch to a SerDes I/O die over 18 physical lanes in each direction, each carrying a 40-bit word per cycle at 400 MHz. Sixteen lanes carry a continuous stream of 320-byte flits and two are spares. Two 512-bit cell ports and one 64-bit control port share 204.8 Gb/s of payload each way. The far end of the link is a second copy of the same block.
 
@@ -22,7 +22,7 @@ The specification is [doc/interface.rst](doc/interface.rst). The design review r
 
 - 18 lanes per direction (16 in use, 2 spares), each a 40-bit word per cycle at 400 MHz, carrying 320-byte flits with a CRC-32 (as zlib computes it) and a CRC-8 check byte per lane, so every error is charged to the lane that made it.
 - Training with alignment marker and set index, deskew of up to 8 words per lane, lane IDs, reversal detection, and lanes that fail training left out of the map.
-- BER-driven spare repair while traffic runs: tumbling error windows per lane, charged only by flits with exactly one failing lane not already replaced, and a map switch at an agreed flit with the map acknowledgement in its own header field.
+- BER-driven spare repair while traffic runs: tumbling error windows per lane, charged only by flits with exactly one failing lane not already replaced, and a map switch at an agreed flit with the map acknowledgement in its own header field. The request is repeated until it is answered, so a request lost until after its switch flit is applied late, with no retrain.
 - Half-width fallback on 8 lanes after a management acknowledgement, with the healthy direction running on, because acks and credits travel in a link record that is repeated on two lane groups with its own CRC-16.
 - Go-back-N replay from a 32-flit replay buffer in SRAM macros, with NAK epochs, re-request and ack timers, and a rewind at every switch flit.
 - Warm retrain by command, by consecutive rejected flits, by a flit counter mismatch, or on training sets seen in flit mode. A protocol error and a die reset restart the link cold, with the flush rules of the specification (no headless or joined cell, cut cells marked with tuser, credits restarted at free space).
@@ -32,7 +32,7 @@ The specification is [doc/interface.rst](doc/interface.rst). The design review r
 
 ## Using it
 
-The RTL is in `rtl/`. `rtl/kor_d2d_adapter.f` lists the design sources of every build, and `rtl/kor_checkers.f` the bound assertion checkers for simulation. Build options are the top-level parameters `SPARE_EN` and `CTRL_EN` (see the specification). Software sees the block through `sw/kor_d2d_regs.h`.
+The RTL is in `rtl/`. `rtl/kor_d2d_adapter.f` lists the design sources of every build, and `rtl/kor_checkers.f` the bound assertion checkers for simulation. Build options are the top-level parameters `SPARE_EN` and `CTRL_EN` (see the specification). Software sees the block through `sw/kor_d2d_regs.h`. The tools behind each make target and their versions are listed in [tools/README.rst](tools/README.rst).
 
 | Command | What it does |
 |---|---|
@@ -42,15 +42,19 @@ The RTL is in `rtl/`. `rtl/kor_d2d_adapter.f` lists the design sources of every 
 | `make elab` | Synthesis lint of every build: no latch, loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of ordering, ownership and credit bounds |
 | `make mutants` | The table of 30 one-line RTL faults in `dv/mutants`, each run against its test |
-| `make coverage` | Every top-level test under Verilator with line and branch coverage of the RTL, at least 90% of each |
+| `make coverage` | Every top-level test under Verilator with line and branch coverage of the RTL (at least 90% of each) and the test plan's cover points (every one hit) |
 | `make model` | The Murphi protocol models (outside CI) |
-| `make synth` | Synthesis of the default build for ASAP7 at 400 MHz, slow corner |
+| `make synth` | Synthesis of every build for ASAP7 at 400 MHz, slow corner (outside CI) |
+| `make synth-units` | Cells, flops and area of the default build by unit (outside CI) |
+| `make pnr` | Synthesis and layout of the default build under OpenROAD-flow-scripts at the WC and BC corners, with a check of the flow's reports (outside CI) |
+| `make equiv` | Equivalence of the synthesized netlist with the RTL, or of another netlist with `NETLIST=...`, such as `build/pnr/kor_d2d_adapter_routed.v` after `make pnr` (outside CI) |
+| `make gls` | Synthesis, then the bring-up, traffic and X-start tests with adapter A as the netlist (outside CI) |
 
-`bash .ci/run` installs the Python packages and runs `make lint test elab formal mutants coverage`. The tools and their versions are listed in [tools/README.rst](tools/README.rst).
+`bash .ci/run` installs the Python packages and runs `make lint test elab formal mutants coverage`.
 
 ## Measured results
 
-All figures come from two adapters joined by a 16-cycle channel model (seed 1), except synthesis. Each names the make target that measured it. `make -C dv RUN` runs one test run and prints the figure in `build/dv/RUN/sim.log`.
+All simulation figures come from two adapters joined by a 16-cycle channel model (seed 1). Each names the make target that measured it. `make -C dv RUN` runs one test run and prints the figure in `build/dv/RUN/sim.log`.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -58,18 +62,27 @@ All figures come from two adapters joined by a 16-cycle channel model (seed 1), 
 | Payload utilization, cells of 64 to 1,518 bytes | at least 95% | 100.0% | `make -C dv utilrand` |
 | NOPs in steady state at a round trip of exactly 128 cycles | none | 0 in 256 flits | `make -C dv roundtrip` |
 | Cell slot shares over 10,210 flits, both cell ports saturated, control at its cap | within 2% of the weight share | 1:1 gives 0.5000 / 0.5000, 3:1 gives 0.7500 / 0.2500, 1:4 gives 0.2000 / 0.8000, 7:2 gives 0.7778 / 0.2222 | `make -C dv fair11 fair31 fair14 fair72` |
+| Cell 0 slot share at 255:1, cells of 64 to 1,518 bytes, no control | within 2% of the smaller of the weight share (0.9961) and the rate port 0 can offer (0.9607) | 0.9608 | `make -C dv fair255` |
 | Control latency, messages of 1 to 8 beats, saturated cells, worst over the run | at most 48 cycles | 35 cycles | `make -C dv latency ctrllength` |
-| Threshold crossing to traffic on the spare, marginal lane, both cell ports saturated | at most 4,000 cycles | 272 cycles, no byte lost, duplicated or reordered | `make -C dv repairtime` |
-| Dead lane to traffic on the spare, default RETRAIN_LIMIT | at most 4,000 cycles, no retrain | 272 cycles, no retrain | `make -C dv repair` |
+| Threshold crossing to traffic on the spare, marginal lane, both cell ports saturated | at most 4,000 cycles, no payload byte lost, duplicated or reordered | 272 cycles, none lost, duplicated or reordered | `make -C dv repairtime` |
+| Dead lane to traffic on the spare, default RETRAIN_LIMIT | at most 4,000 cycles | 272 cycles, no retrain | `make -C dv repair` |
+| Dead lane with every MAP_REQ lost until after the switch flit | at most 4,000 cycles | 336 cycles, no retrain, none lost, duplicated or reordered | `make -C dv latemap` |
 | Reset to link up | | 208 cycles | `make -C dv bringup` |
-| Synthesis, ASAP7 slow corner, 2,500 ps | no negative slack | worst setup slack +149 ps (ideal clock, no placement), 251,538 cells, 51,140 flops, 44,741 um2 with the macros | `make synth` |
-| Formal proofs (SymbiYosys, unbounded) | | 22 of 22 tasks pass | `make formal` |
+| Top-level tests | every test passes | 82 tests in 54 runs pass | `make test` |
+| Line and branch coverage of the RTL, all 82 tests under Verilator | at least 90% each | 97.9% of lines, 97.7% of branches | `make coverage` |
+| Cover points of the test plan (`dv/README.rst`) | every one hit | 179 of 179, none excluded | `make coverage` |
+| Formal proofs (SymbiYosys, unbounded), each property also a concurrent assertion in simulation | | 22 of 22 tasks pass | `make formal` |
 | RTL mutants | every row killed or waived | 30 of 30 killed | `make mutants` |
-| Protocol models (Murphi) | | 7 runs, no error or deadlock | `make model` |
-| Top-level tests | | 74 tests in 47 runs pass | `make test` |
-| Line and branch coverage of the RTL, all 74 tests under Verilator | at least 90% each | 97.8% of lines, 97.2% of branches | `make coverage` |
+| Protocol models (Murphi) | no error or deadlock | 7 runs pass, the longest 121 s | `make model` |
+| Synthesis, ASAP7 slow corner, 2,500 ps, default build | no negative slack | +192 ps (ideal clock, no placement), 252,379 cells, 51,125 flops, 44,794 um2 with the macros | `make synth` |
+| Synthesis of the `SPARE_EN = 0` and `CTRL_EN = 0` builds | no negative slack | +218 ps, 243,923 cells, 43,664 um2, and +168 ps, 235,848 cells, 41,347 um2 | `make synth` |
+| Layout of the whole default build at full size, WC and BC, 2,500 ps | every net routed, no router DRC violation, no negative setup or hold slack | 310,464 of 310,464 nets routed, 0 router violations, worst setup +379.7 ps (WC) and +802.9 ps (BC), worst hold +22.2 ps (WC) and +5.2 ps (BC), no negative total | `make pnr` |
+| Layout size | | 305,772 cells (29,542 of them hold buffers) and 36 macros, core 113,051 um2 at 44.1% utilization | `make pnr` |
+| Equivalence with the RTL, macros compared at their pins | exit 0 | synthesized netlist: exit 0 in 200 s; routed netlist: exit 0 in 196 s | `make equiv`, `make equiv NETLIST=build/pnr/kor_d2d_adapter_routed.v` |
+| Gate-level simulation, adapter A as the synthesized netlist, B as RTL | the bring-up and traffic tests pass | bring-up 3 of 3 and traffic 2 of 2 pass, link up after 208 cycles as in RTL | `make gls` |
+| Control outputs of the netlist after reset, from unknown state | every tready, tvalid, tlast, tuser, pready, pslverr, irq and phy_tx_data known in every cycle | 1,040 cycles checked from the first cycle after reset, none with an unknown value | `make gls` |
 
-Synthesis maps the replay buffer to 8 `fakeram7_128x64` macros, each cell RX buffer to 8 `fakeregfile_128x64` and the control RX buffer to 12 `fakeregfile_32x46`. Its slack comes from the path report of the synthesis tool, which assumes an ideal clock and wires from fan-out alone, and hold is not timed there.
+Synthesis maps the replay buffer to 8 `fakeram7_128x64` macros, each cell RX buffer to 8 `fakeregfile_128x64` and the control RX buffer to 12 `fakeregfile_32x46`. Its slack comes from the path report of the synthesis tool, which assumes an ideal clock and wires from fan-out alone, and hold is not timed there. The layout times the ports against a virtual clock that follows the clock tree, keeps a hold margin of 10 ps and a setup margin of 50 ps, and times the reset from clock tree synthesis on (`syn/kor_d2d_adapter.sdc` gives the reasons).
 
 ## Synthesis by unit
 
@@ -77,20 +90,20 @@ The table divides the synthesized default build (ASAP7 slow corner, 2,500 ps) am
 
 | Unit | Instance | Cells | Flops | Macros | Area (um2) |
 |---|---|---:|---:|---:|---:|
-| Class arbiter with cell and control packers | `u_class_arb` | 39,499 | 8,338 | | 5,716 |
-| Retry TX with the replay buffer | `u_retry_tx` | 15,206 | 6,360 | 8 | 5,612 |
-| Flit packer | `u_flit_pack` | 13,417 | 2,624 | | 2,261 |
-| TX remap | `u_remap_tx` | 20,233 | 2,076 | | 3,021 |
-| Deskew | `u_deskew` | 22,325 | 7,560 | | 3,702 |
-| Lane monitor | `u_lane_monitor` | 5,450 | 547 | | 776 |
-| RX remap | `u_remap_rx` | 10,850 | 2,004 | | 1,695 |
-| Flit unpacker | `u_flit_unpack` | 24,109 | 4,206 | | 3,703 |
-| Retry RX | `u_retry_rx` | 2,080 | 573 | | 358 |
-| RX class buffers | `u_rx_class_buf` | 58,508 | 13,060 | 28 | 13,786 |
-| Link controller with sideband and training | `u_link_ctrl` | 12,017 | 2,399 | | 1,677 |
-| Registers | `u_apb_regs` | 5,869 | 1,409 | | 805 |
-| Top level (logic shared between units) | | 21,667 | | | 1,622 |
-| Total | | 251,230 | 51,156 | 36 | 44,733 |
+| Class arbiter with cell and control packers | `u_class_arb` | 39,618 | 8,338 |  | 5,732 |
+| Retry TX with the replay buffer | `u_retry_tx` | 15,686 | 6,360 | 8 | 5,630 |
+| Flit packer | `u_flit_pack` | 13,423 | 2,624 |  | 2,267 |
+| TX remap | `u_remap_tx` | 20,189 | 2,076 |  | 3,020 |
+| Deskew | `u_deskew` | 22,297 | 7,560 |  | 3,698 |
+| Lane monitor | `u_lane_monitor` | 5,487 | 547 |  | 773 |
+| RX remap | `u_remap_rx` | 10,880 | 2,004 |  | 1,699 |
+| Flit unpacker | `u_flit_unpack` | 24,494 | 4,206 |  | 3,718 |
+| Retry RX | `u_retry_rx` | 2,210 | 573 |  | 363 |
+| RX class buffers | `u_rx_class_buf` | 59,113 | 13,060 | 28 | 13,822 |
+| Link controller with sideband and training | `u_link_ctrl` | 11,894 | 2,368 |  | 1,656 |
+| Registers | `u_apb_regs` | 5,931 | 1,409 |  | 806 |
+| Top level (logic shared between units) | | 21,157 | | | 1,610 |
+| Total | | 252,379 | 51,125 | 36 | 44,795 |
 
 The three largest flop holders are these:
 
@@ -100,11 +113,9 @@ The three largest flop holders are these:
 
 ## Known issues
 
-- Place and route (`make pnr`), equivalence of the netlist against the RTL and gate-level simulation from unknown state are not built yet, so hold timing and timing after placement are unchecked.
-- The cover points of the test plan are not collected as functional coverage. Line and branch coverage is measured (see the results).
-- Some formal properties have no concurrent SVA twin in the bound checkers yet, so they are checked only by the prover. `formal/README.rst` lists them.
-- When every MAP_REQ of a same-width repair is lost until after its switch flit, the link recovers through a warm retrain after RETRAIN_LIMIT rejected flits instead of a late switch (about 430 cycles in `make -C dv models`). Dead lanes in both directions at once recover the same way, one retrain per side.
-- At extreme weights with long random cells (255:1 with 64 to 1,518 bytes and no control), the heavier class gets 0.962 of the slots against a share of 0.996, because its packer takes one ingress beat per cycle and cannot fill every slot. The fairness target holds at the weights tested above.
+- The layout was run with one placement seed and is checked by the router alone. The router's own DRC check on the routed database lists 11 V4 cut-spacing items between supply vias and a V4 blockage that keeps the router off the pins of the register-file macros, and the blockage is not drawn in the GDS. There is no sign-off DRC deck for ASAP7 in the flow, so no separate DRC or LVS was run.
+- Gate-level simulation runs with zero-delay cell models and timing checks off, so it checks function and reset, not timing. Only adapter A is a netlist.
+- A request that is never answered (dead lanes in both directions at once, or every MAP_REQ lost for good) still ends in one warm retrain per side, after the 64-flit bound of the specification (694 cycles after the lane dies in `make -C dv models`). No byte is lost.
+- At a late switch, A can send one NOP on the new map stamped with the NAK epoch it already honoured, so B opens a new epoch and A rewinds once more (design review row T3). It costs about one round trip and loses nothing.
 - The protocol models leave out data in the B to A direction, the control class, DRR and the token bucket, slot packing, and combinations of events within one run (`doc/protocol_models.rst`).
 - Half-width traffic has no rate target in the requirements. The test expects at least 95% of 102.4 Gb/s and measures 100%.
-

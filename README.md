@@ -113,7 +113,7 @@ The three largest flop holders are these:
 
 ## Known issues
 
-- The layout was run with one placement seed and is checked by the router alone. The router's own DRC check on the routed database lists 11 V4 cut-spacing items between supply vias and a V4 blockage that keeps the router off the pins of the register-file macros, and the blockage is not drawn in the GDS. There is no sign-off DRC deck for ASAP7 in the flow, so no separate DRC or LVS was run.
+- The layout was run with one placement seed and is checked by the router alone. On an earlier layout of the same configuration, the router's own DRC check of the routed database listed 11 V4 cut-spacing items between supply vias and a V4 blockage that keeps the router off the pins of the register-file macros, and that check was not repeated on the final layout. The blockage is not drawn in the GDS. There is no sign-off DRC deck for ASAP7 in the flow, so no separate DRC or LVS was run.
 - Gate-level simulation runs with zero-delay cell models and timing checks off, so it checks function and reset, not timing. Only adapter A is a netlist.
 - A request that is never answered (dead lanes in both directions at once, or every MAP_REQ lost for good) still ends in one warm retrain per side, after the 64-flit bound of the specification (694 cycles after the lane dies in `make -C dv models`). No byte is lost.
 - At a late switch, A can send one NOP on the new map stamped with the NAK epoch it already honoured, so B opens a new epoch and A rewinds once more (design review row T3). It costs about one round trip and loses nothing.

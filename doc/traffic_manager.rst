@@ -369,7 +369,9 @@ and then to its headroom, while ``pg_headroom < PG_HEADROOM`` and
 the ingress port holds the unit, drops ``tready`` when it can take no more beats, and
 waits until a free makes room. This blocks the other priorities of that port too. Each
 time a port starts such a wait is counted in ``EXHAUST_EVENTS`` and sets the exhaust
-interrupt. No lossless cell is dropped for want of room.
+interrupt. No lossless cell is dropped for want of room. Both ports check the pool against
+the counts of the previous cycle, so ``headroom_used`` can pass ``HEADROOM_POOL`` by one
+unit when both charge headroom in one cycle.
 
 Headroom
 --------

@@ -5,8 +5,10 @@ SIM_PYTHON ?= $(shell command -v python3)
 SIM_VPI := $(shell cocotb-config --lib-name-path vpi icarus 2>/dev/null)
 SIM_GPI_USERS := $(shell cocotb-config --libpython 2>/dev/null);$(shell $(SIM_PYTHON) -m cocotb_tools.config --pygpi-entry-point 2>/dev/null)
 
-# Every run starts the adapters' flops from a random two-state value drawn from the seed.
-SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module kor_d2d_adapter
+# Every run starts the flops of the design modules in SIM_RANDOM_MODULES from a random
+# two-state value drawn from the seed.
+SIM_RANDOM_MODULES ?= kor_d2d_adapter
+SIM_RANDOM_INIT = --two-state=random:$(1) $(foreach module,$(SIM_RANDOM_MODULES),--two-state-module $(module))
 
 # $(call sim_cocotb,file list,top,parameters,seed)
 sim_cocotb = PYGPI_PYTHON_BIN=$(SIM_PYTHON) GPI_USERS="$(SIM_GPI_USERS)" \

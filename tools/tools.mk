@@ -11,10 +11,13 @@ EQCHECK ?= eqcheck
 # Port views of the ASAP7 macros, read as trusted black boxes
 MACRO_VIEWS := $(sort $(wildcard $(REPO_DIR)/syn/macros/*.sv))
 
-# Elaboration check: latches, loops, undriven and multiply driven nets. The caller adds
-# parameter overrides (-G NAME=VALUE) and the file list.
-ELAB = $(GATESYN) lint --top kor_d2d_adapter --rules chip --no-latches \
+# Elaboration check: latches, loops, undriven and multiply driven nets, of the adapter (ELAB)
+# or of the traffic manager (ELAB_TM). The caller adds parameter overrides (-G NAME=VALUE)
+# and the file list.
+elab = $(GATESYN) lint --top $(1) --rules chip --no-latches \
 	$(foreach view,$(MACRO_VIEWS),--ours $(view)) --empty-blackboxes
+ELAB = $(call elab,kor_d2d_adapter)
+ELAB_TM = $(call elab,kor_tm)
 
 # Synthesis of the full-size design: script, output folder, overrides. SYNTH_THREADS and
 # SYNTH_EFFORT in the environment override the script's 8 threads and medium effort.

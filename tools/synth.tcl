@@ -1,14 +1,21 @@
-# Synthesis of kor_d2d_adapter for ASAP7, RVT cells at the slow corner.
-# Words: output folder, then NAME=VALUE parameter overrides, -units and -stages.
+# Synthesis of kor_d2d_adapter or kor_tm for ASAP7, RVT cells at the slow corner.
+# Words: output folder, then NAME=VALUE parameter overrides, -units, -stages and -top NAME.
 
 set out_dir [file normalize [lindex $argv 0]]
 set overrides {}
 set keep_units 0
 set write_stages 0
-foreach word [lrange $argv 1 end] {
+set top kor_d2d_adapter
+set words [lrange $argv 1 end]
+for {set index 0} {$index < [llength $words]} {incr index} {
+  set word [lindex $words $index]
   switch -- $word {
     -units {set keep_units 1}
     -stages {set write_stages 1}
+    -top {
+      incr index
+      set top [lindex $words $index]
+    }
     default {lappend overrides $word}
   }
 }
@@ -73,7 +80,7 @@ set_reset_gates -where_needed
 
 # Sources in file-list order
 set sources {}
-set list [open [file join $repo rtl kor_d2d_adapter.f]]
+set list [open [file join $repo rtl $top.f]]
 foreach line [split [read $list] "\n"] {
   set line [string trim $line]
   if {$line eq "" || [string match "//*" $line]} {
@@ -86,7 +93,7 @@ close $list
 # Units
 # Every module is kept for the report by unit, but logic is optimised across the borders and
 # only then grouped into modules. This gives the flat run's cells, area and slack, where keeping
-# just the twelve units as borders cost 280 ps of slack.
+# just the adapter's twelve units as borders cost 280 ps of slack.
 if {$keep_units} {
   set_keep_hierarchy -all -across
 }
@@ -95,9 +102,9 @@ set parameters {}
 foreach override $overrides {
   lappend parameters -parameter $override
 }
-read_rtl -top kor_d2d_adapter -ignore_assertions {*}$parameters {*}$sources
+read_rtl -top $top -ignore_assertions {*}$parameters {*}$sources
 
-read_sdc [file join $repo syn kor_d2d_adapter.sdc]
+read_sdc [file join $repo syn $top.sdc]
 
 # The inner stages guide the equivalence check and leave the netlist as it is
 if {$write_stages} {
@@ -109,7 +116,7 @@ if {$write_stages} {
 }
 
 # Netlist and reports
-write_netlist [file join $out_dir kor_d2d_adapter.v]
+write_netlist [file join $out_dir $top.v]
 report_results > [file join $out_dir results.rpt]
 report_design_area > [file join $out_dir area.rpt]
 report_cell_usage > [file join $out_dir cells.rpt]
@@ -124,9 +131,16 @@ report_self_check > [file join $out_dir self_check.rpt]
 
 # Cells, flops, macros and area by unit, the rest under top
 if {$keep_units} {
-  set units {
-    u_class_arb u_retry_tx u_flit_pack u_remap_tx u_deskew u_lane_monitor u_remap_rx
-    u_flit_unpack u_retry_rx u_rx_class_buf u_link_ctrl u_apb_regs
+  if {$top eq "kor_tm"} {
+    set units {
+      u_ingress0 u_ingress1 u_admit u_buf_mgr u_buffer u_qmgr u_sched0 u_sched1 u_read_arb
+      u_egress0 u_egress1 u_apb_regs
+    }
+  } else {
+    set units {
+      u_class_arb u_retry_tx u_flit_pack u_remap_tx u_deskew u_lane_monitor u_remap_rx
+      u_flit_unpack u_retry_rx u_rx_class_buf u_link_ctrl u_apb_regs
+    }
   }
   set table [open [file join $out_dir units.rpt] w]
   puts $table [format "%-16s %8s %8s %8s %12s" unit cells flops macros area]

@@ -22,11 +22,12 @@ ELAB_TM = $(call elab,kor_tm)
 # Synthesis of the full-size design: script, output folder, overrides. SYNTH_THREADS and
 # SYNTH_EFFORT in the environment override the script's 8 threads and medium effort.
 # SYNTH_STAGES adds the inner stages and the reference for equivalence, SYNTH_UNITS the
-# report by unit.
+# report by unit, SYNTH_TM takes the traffic manager instead of the adapter.
 SYNTH_TMPDIR ?= /tmp
 SYNTH = TMPDIR=$(SYNTH_TMPDIR) $(GATESYN) $(TOOLS_DIR)/synth.tcl
 SYNTH_STAGES := -stages
 SYNTH_UNITS := -units
+SYNTH_TM := -top kor_tm
 
 # Equivalence of a netlist against the design: netlist, synthesis folder with the reference
 # and stages, run folder. EQUIV_BUDGET_S and EQUIV_THREADS set the wall-clock budget (3000 s)

@@ -408,7 +408,8 @@ being flushed. The scheduler picks the next queue from which the port starts a c
    from the holder, wrapping. When no eligible queue has a positive deficit, a new round
    begins: every eligible DRR queue adds its quantum times ``2^k`` to its deficit, with
    ``k`` the smallest from 0 to 8 that makes at least one of them positive. The turn then
-   passes as above.
+   passes as above. After reset no queue holds the turn, every deficit is 0, and the search
+   starts at priority 0.
 3. Every unit read charges its bytes to the deficit of its cell's queue, so a deficit can
    go negative. A negative deficit carries over to the next round, and the queue waits
    until a round makes it positive again. A larger ``k`` stands for ``2^k`` rounds in
@@ -465,7 +466,7 @@ Every counter saturates at its largest value. A 48-bit byte counter is read as a
 and a high word: a read of the low word also copies the high 16 bits of the same counter
 into one shadow register, and a read of the high word returns the shadow, so a read of the
 low word followed by the high word gives one consistent value. A write to either word
-clears the whole counter.
+clears the whole counter. The shadow is 0 after reset, and a write leaves it as it is.
 
 Global registers
 ----------------

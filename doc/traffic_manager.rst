@@ -431,6 +431,11 @@ FIFO, which splits them into one or two beats. The next address is the link of t
 just read, or, when that unit was the last of its cell, the head of the queue that the
 port's scheduler has chosen.
 
+Each port's output FIFO holds 4 units. The reader reads a unit for a port only while
+fewer than 4 units of that port are read and not yet wholly sent, so a unit is read, and
+freed, no earlier than the cycle in which the last beat of the unit 4 places before it on
+the same port is taken.
+
 A port whose ``tready`` is low, or whose queues are all paused, fills its output FIFO and
 then takes no reads, so the other port gets every read. A stall of one port or queue never
 blocks the other port's lossy traffic or any priority that does not send to the stalled

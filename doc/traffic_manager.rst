@@ -417,6 +417,11 @@ being flushed. The scheduler picks the next queue from which the port starts a c
 4. A queue's deficit is set to 0 in every cycle in which it is not eligible and none of its
    cells is being read.
 
+The choice of the next cell is registered and made while the current one is read, so it
+may not yet see the charge of the current cell's last unit. The holder can then send one
+cell more in its turn, and the overdraw carries over in its negative deficit. Strict
+queues are not charged.
+
 Scheduling is non-preemptive: a cell, once started, is read to its end. The order of cells
 between queues is the scheduler's. A backlogged DRR queue receives its weight's share of
 the bytes left by the strict queues.

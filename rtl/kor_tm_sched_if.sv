@@ -14,13 +14,15 @@ interface kor_tm_sched_if;
   // A unit of the port's current cell is read in this cycle
   logic  charge;
   fill_t charge_fill;
+  logic  charge_last;
 
   modport sched(
       output choice_valid,
       output choice_prio,
       input start,
       input charge,
-      input charge_fill
+      input charge_fill,
+      input charge_last
   );
 
   modport reader(
@@ -28,7 +30,8 @@ interface kor_tm_sched_if;
       input choice_prio,
       output start,
       output charge,
-      output charge_fill
+      output charge_fill,
+      output charge_last
   );
 
 endinterface

@@ -18,3 +18,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/kor_monitor_if.sv" -match "*'share_*'*"
 lint_off -rule UNUSEDPARAM -file "*/kor_pkg.sv" -match "*'FlitBytes'*"
 lint_off -rule UNUSEDPARAM -file "*/kor_pkg.sv" -match "*'ContentBytes'*"
 lint_off -rule UNUSEDPARAM -file "*/kor_pkg.sv" -match "*'RecordBytes'*"
+
+// APB write data above bit 15 feeds no register field of the traffic manager
+lint_off -rule UNUSEDSIGNAL -file "*/kor_tm_apb_regs.sv" -match "*'pwdata'*"

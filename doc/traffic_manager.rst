@@ -115,7 +115,8 @@ priority keeps running.
 Reset
 =====
 
-``rst_n`` is sampled on the rising edge of ``clk``. While it is low every control
+``rst_n`` is sampled on the rising edge of ``clk`` and must be held low for at least 2
+cycles. While it is low every control
 register returns to its reset value, every cell held is lost, every configuration and
 counter register returns to its reset value, and the ports show:
 

@@ -16,14 +16,15 @@ NEVER = 1 << 62
 
 # Timing slack of the checks, in cycles. Admission sees counts up to two cycles old and the
 # register stage adds one. A charge lands within CHARGE_DELAY of the beat that completes its
-# unit. The reader may free a cell's units up to READ_LEAD cycles before its first beat
-# leaves, since the output FIFO depth is not given at the ports. Counter events land
-# within EVENT_SLACK of the cycle the testbench sees.
+# unit. Counter events land within EVENT_SLACK of the cycle the testbench sees.
 COUNT_AGE = 3
 CHARGE_DELAY = 4
-READ_LEAD = 32
 EVENT_SLACK = 6
 FLUSH_SLACK = 12
+
+# Units of one port that the reader may hold read but not wholly sent
+OUTPUT_FIFO_UNITS = 4
+BANK_UNITS = 256
 
 # Interrupt bits
 INT_CUT = 0
@@ -431,6 +432,12 @@ class _Steps:
         if index < 0 or self.levels[index] == 0:
             return time
         return self.zero_time[index]
+
+    def peak_between(self, start: int, end: int) -> int:
+        peak = self.at(start)
+        for index in range(bisect_right(self.times, start), bisect_right(self.times, end)):
+            peak = max(peak, self.levels[index])
+        return peak
 
     def peak_from(self, time: int) -> int:
         index = bisect_right(self.times, time) - 1
@@ -886,6 +893,75 @@ class TmModel:
     def _flush_end(self, window: _Window) -> int:
         return NEVER if window.done is None else window.done + EVENT_SLACK
 
+    def _reader_frees(self) -> dict[int, list[int]]:
+        """Earliest free of every unit that the reader sent, by record serial.
+
+        Each port reads its units in the order its cells leave, and a unit is read no
+        earlier than the cycle in which the last beat of the unit OUTPUT_FIFO_UNITS places
+        before it on the port is taken."""
+        frees: dict[int, list[int]] = {}
+        for port in range(PORTS):
+            sent = sorted((record for record in self.records
+                           if record.fate == "sent" and record.queue // PRIORITIES == port),
+                          key=lambda record: record.out_last)
+            taken: list[int] = []
+            for record in sent:
+                units = []
+                for unit in range(units_of(record.length)):
+                    position = len(taken)
+                    earliest = self.epoch_start
+                    if position >= OUTPUT_FIFO_UNITS:
+                        earliest = taken[position - OUTPUT_FIFO_UNITS]
+                    units.append(earliest)
+
+                    # Beats before the last may be spread by tready gaps, so only the last
+                    # beat of the cell has a known cycle
+                    beat = min(2 * unit + 1, record.beats - 1)
+                    if beat == record.beats - 1:
+                        taken.append(record.out_last)
+                    else:
+                        taken.append(record.out_first + beat)
+                frees[record.serial] = units
+        return frees
+
+    def _hold_possible(self, record: _Record, total_high: _Steps) -> bool:
+        """True when the ingress port may hold units of the cell past its last beat."""
+        port = record.cell.port
+        for group in range(PRIORITIES * port, PRIORITIES * (port + 1)):
+            if any(value & 1 for value in self._values("PG_CFG", group, self.epoch_start, NEVER)):
+                return True
+        end = record.cell.last_cycle
+        return total_high.peak_between(end, end + CHARGE_DELAY + COUNT_AGE) >= 2 * BANK_UNITS
+
+    def _charge_bounds(self, total_high: _Steps) -> dict[int, list[int]]:
+        """Latest charge of every unit surely stored, by record serial.
+
+        A unit is charged by the acceptance of the last beat of the unit two places after
+        it on the same ingress port, since a port holds at most 2 units of accepted beats
+        that are not yet charged. Where no hold is possible, the last units of a cell are
+        charged within CHARGE_DELAY of its last beat."""
+        bounds: dict[int, list[int]] = {}
+        for port in range(PORTS):
+            stored = sorted((record for record in self.records
+                             if record.cell.port == port and record.fates
+                             and "dropped" not in record.fates),
+                            key=lambda record: record.key)
+            accepted: list[int] = []
+            places: list[tuple[_Record, int]] = []
+            for record in stored:
+                for unit in range(record.stored_units()[0]):
+                    beat = min(2 * unit + 1, record.beats - 1)
+                    accepted.append(record.cell.last_cycle - (record.beats - 1 - beat))
+                    places.append((record, unit))
+
+            for index, (record, unit) in enumerate(places):
+                beat = min(2 * unit + 5, record.beats - 1)
+                charged = record.cell.last_cycle - (record.beats - 1 - beat)
+                if 2 * unit + 5 >= record.beats and self._hold_possible(record, total_high):
+                    charged = accepted[index + 2] if index + 2 < len(accepted) else NEVER
+                bounds.setdefault(record.serial, []).append(charged + CHARGE_DELAY + COUNT_AGE)
+        return bounds
+
     def _build_series(self, end: int) -> dict:
         series = {
             "group_low": [_Steps() for _ in range(GROUPS)],
@@ -895,53 +971,57 @@ class TmModel:
             "total_low": _Steps(),
             "total_high": _Steps(),
         }
+
+        # Upper bounds
         for record in self.records:
             fates = record.fates
-            if not fates:
+            if not fates or fates == {"dropped"}:
                 continue
-            low_units, high_units = record.stored_units()
-            cell = record.cell
-            low_lists = (series["group_low"][record.group], series["queue_low"][record.queue],
-                         series["total_low"])
+            high_units = record.stored_units()[1]
             high_lists = (series["group_high"][record.group], series["queue_high"][record.queue],
                           series["total_high"])
-
-            if fates != {"dropped"}:
-                release = -NEVER
-                for fate in fates:
-                    if fate == "sent":
-                        release = max(release, record.out_last + COUNT_AGE)
-                    elif fate != "dropped":
-                        release = NEVER
-                for unit in range(high_units):
-                    for steps in high_lists:
-                        steps.add(cell.first_cycle + 2 * unit, 1)
+            release = -NEVER
+            for fate in fates:
+                if fate == "sent":
+                    release = max(release, record.out_last + COUNT_AGE)
+                elif fate != "dropped":
+                    release = NEVER
+            for unit in range(high_units):
                 for steps in high_lists:
-                    steps.add(release, -high_units)
-
-            if "dropped" not in fates:
-                free_start = NEVER
-                for fate in fates:
-                    if fate == "sent":
-                        free_start = min(free_start, record.out_first - READ_LEAD)
-                    elif fate == "cut":
-                        free_start = min(free_start, cell.last_cycle + 1)
-                    elif fate == "flushed":
-                        free_start = min(free_start, record.flush_window.start)
-                added = 0
-                for unit in range(low_units):
-                    beat = min(2 * unit + 5, record.beats - 1)
-                    charged = cell.last_cycle - (record.beats - 1 - beat) + CHARGE_DELAY + COUNT_AGE
-                    if charged < free_start:
-                        for steps in low_lists:
-                            steps.add(charged, 1)
-                        added += 1
-                for steps in low_lists:
-                    steps.add(free_start, -added)
-
-        for value in series.values():
-            for steps in value if isinstance(value, list) else [value]:
+                    steps.add(record.cell.first_cycle + 2 * unit, 1)
+            for steps in high_lists:
+                steps.add(release, -high_units)
+        for name in ("group_high", "queue_high"):
+            for steps in series[name]:
                 steps.build(self.epoch_start)
+        series["total_high"].build(self.epoch_start)
+
+        # Lower bounds
+        reader_frees = self._reader_frees()
+        charge_bounds = self._charge_bounds(series["total_high"])
+        for record in self.records:
+            fates = record.fates
+            if not fates or "dropped" in fates:
+                continue
+            low_lists = (series["group_low"][record.group], series["queue_low"][record.queue],
+                         series["total_low"])
+            free_start = NEVER
+            for fate in fates:
+                if fate == "cut":
+                    free_start = min(free_start, record.cell.last_cycle + 1)
+                elif fate == "flushed":
+                    free_start = min(free_start, record.flush_window.start)
+            unit_frees = reader_frees.get(record.serial)
+            for unit, charged in enumerate(charge_bounds[record.serial]):
+                freed = free_start if unit_frees is None else unit_frees[unit]
+                if charged < freed:
+                    for steps in low_lists:
+                        steps.add(charged, 1)
+                        steps.add(freed, -1)
+        for name in ("group_low", "queue_low"):
+            for steps in series[name]:
+                steps.build(self.epoch_start)
+        series["total_low"].build(self.epoch_start)
         return series
 
     # Admission band

@@ -456,8 +456,91 @@ def test_watermark_bounds():
     block.set("PG_WATERMARK", 0, 3)
     block.set("Q_WATERMARK", 0, 9)
     errors = model.finish(block.read)
-    assert any(error.startswith("PG_WATERMARK[0]: expected 8 to 8") for error in errors)
+    assert any(error.startswith("PG_WATERMARK[0]: expected 4 to 8") for error in errors)
     assert any(error.startswith("Q_WATERMARK[0]") for error in errors)
+
+
+def test_output_fifo_frees_early():
+    """Ten one-unit cells wait behind a port whose tready is low. The reader may fill the
+    output FIFO long before the first beat leaves, so the peak is 6 units and not 10."""
+    cells = [TmCell(0, 0, 0, payload(index, 128), 10 + 2 * index, 11 + 2 * index)
+             for index in range(10)]
+
+    def run(peak: int) -> list[str]:
+        model = TmModel()
+        for cell in cells:
+            model.cell_in(cell)
+        for index, cell in enumerate(cells):
+            assert model.cell_out(0, 0, cell.data, 1000 + 2 * index, 1001 + 2 * index) is None
+        block = drained(model, cells)
+        block.set("PG_WATERMARK", 0, peak)
+        block.set("Q_WATERMARK", 0, peak)
+        block.set("FREE_LOW", None, UNITS - peak)
+        return model.finish(block.read)
+
+    assert run(6) == []
+    assert run(10) == []
+    errors = run(5)
+    assert "FREE_LOW: expected 1014 to 1018, seen 1019" in errors
+    assert "PG_WATERMARK[0]: expected 6 to 10, seen 5" in errors
+    assert "Q_WATERMARK[0]: expected 6 to 10, seen 5" in errors
+
+
+def test_output_fifo_order_per_port():
+    """A unit is freed no earlier than the last beat of the unit 4 places before it on its
+    own port. Beats inside a cell with tready gaps are placed at their earliest."""
+    model = TmModel()
+    sizes = [(0, 300), (0, 64), (1, 1024), (0, 256), (0, 129)]
+    cells = [TmCell(0, dest, 0, payload(index, length), 10 + 20 * index, 19 + 20 * index)
+             for index, (dest, length) in enumerate(sizes)]
+    for cell in cells:
+        model.cell_in(cell)
+    model.cell_out(0, 0, cells[0].data, 200, 210)
+    model.cell_out(0, 0, cells[1].data, 220, 220)
+    model.cell_out(1, 0, cells[2].data, 205, 230)
+    model.cell_out(0, 0, cells[3].data, 230, 233)
+    model.cell_out(0, 0, cells[4].data, 240, 250)
+    frees = model._reader_frees()
+    assert [frees[index] for index in range(5)] == [
+        [0, 0, 0], [0], [0, 0, 0, 0, 206, 208, 210, 212], [201, 203], [210, 220]]
+
+
+@pytest.mark.parametrize("lossless", [False, True])
+def test_exhausted_port_holds_two_units(lossless):
+    """With a lossless PG on the port, the last 2 units of a cell may wait uncharged for
+    room until beats of later units arrive. A lossy port charges them within a few cycles."""
+    cells = [TmCell(0, 0, 3, payload(index, 1024), 10 + 16 * index, 25 + 16 * index)
+             for index in range(3)]
+
+    def run(peak: int, later: bool) -> list[str]:
+        model = TmModel()
+        if lossless:
+            model.write_reg(reg_address("PG_CFG", 3), 0x41)
+        sent = cells + [TmCell(0, 0, 3, payload(9, 256), 100, 103)] if later else cells
+        for cell in sent:
+            model.cell_in(cell)
+        for index, cell in enumerate(sent):
+            first = 1000 + 16 * index
+            last = first + (len(cell.data) - 1) // BEAT_BYTES
+            assert model.cell_out(0, 3, cell.data, first, last) is None
+        block = drained(model, sent)
+        block.set("PG_WATERMARK", 3, peak)
+        block.set("Q_WATERMARK", 3, peak)
+        block.set("FREE_LOW", None, UNITS - peak)
+        return model.finish(block.read)
+
+    # 24 units, 4 of them possibly in the output FIFO
+    errors = run(18, later=False)
+    if lossless:
+        assert errors == []
+    else:
+        assert "PG_WATERMARK[3]: expected 20 to 24, seen 18" in errors
+
+    # A later cell's beats force the held units to be charged
+    floor = 20 if lossless else 22
+    assert run(floor, later=True) == []
+    errors = run(floor - 1, later=True)
+    assert f"PG_WATERMARK[3]: expected {floor} to 26, seen {floor - 1}" in errors
 
 
 def test_port_zero_first_on_a_tie():
@@ -709,8 +792,10 @@ def test_random_traffic_all_sent_in_order():
     for queue in range(QUEUES):
         block.set("Q_WATERMARK", queue, 0)
     errors = model.finish(block.read)
-    # Every cell was held before the first left, so the peaks are exact
-    assert errors[0] == f"FREE_LOW: expected {UNITS - total}, seen 1023"
+    # Every cell was held before the first left, so the peaks are exact but for the 4 units
+    # that each output FIFO may have taken early and the 2 units that each ingress port may
+    # hold uncharged at the end of its last cell
+    assert errors[0] == f"FREE_LOW: expected {UNITS - total} to {UNITS - total + 12}, seen 1023"
     assert len(errors) == 1 + len(out) + len({cell.group for cell in cells})
     assert all("WATERMARK" in error for error in errors[1:])
 

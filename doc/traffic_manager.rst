@@ -277,7 +277,8 @@ third cycle after the write, the queue manager relinks the port's eight queues t
 discard list, one queue per cycle, priority 0 first, each in one step from its head to its
 tail. The cells moved are counted in ``Q_FLUSHED`` and ``FLUSHED_CELLS``. When the last
 queue has moved, the flush ends, ``STATUS`` bit ``p`` falls and the flush done interrupt
-of the port is set. The cell that the port is reading is in no queue, so it is finished
+of the port is set. When both ports flush at once, port 0's relinks go first and port 1's
+follow, one queue per cycle. The cell that the port is reading is in no queue, so it is finished
 and sent as usual. A cell appended to a queue in or after the cycle of its relink stays
 in the queue and is sent after the flush.
 

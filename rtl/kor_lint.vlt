@@ -21,3 +21,11 @@ lint_off -rule UNUSEDPARAM -file "*/kor_pkg.sv" -match "*'RecordBytes'*"
 
 // APB write data above bit 15 feeds no register field of the traffic manager
 lint_off -rule UNUSEDSIGNAL -file "*/kor_tm_apb_regs.sv" -match "*'pwdata'*"
+
+// Each field helper of the traffic manager's package reads only the bits of its own field
+lint_off -rule UNUSEDSIGNAL -file "*/kor_tm_pkg.sv" -match "*'unit'*"
+lint_off -rule UNUSEDSIGNAL -file "*/kor_tm_pkg.sv" -match "*'owner'*"
+
+// Queue is the traffic manager's own term for a list of cells, and the C++ that Verilator
+// writes renames the symbol where it clashes
+lint_off -rule SYMRSVDWORD -file "*/kor_tm_*.sv" -match "*'queue'*"

@@ -1,5 +1,5 @@
-# Korea-D2D adapter: lint, tests, elaboration check, formal proofs, protocol models, synthesis,
-# layout and gate-level simulation
+# Korea-D2D adapter and traffic manager: lint, tests, elaboration check, formal proofs,
+# protocol models, synthesis, layout and gate-level simulation
 
 include tools/tools.mk
 include tools/pnr.mk
@@ -8,6 +8,9 @@ TOP := kor_d2d_adapter
 RTL_LIST := rtl/kor_d2d_adapter.f
 CHECKER_LIST := rtl/kor_checkers.f
 LINT_WAIVERS := rtl/kor_lint.vlt
+TM_TOP := kor_tm
+TM_RTL_LIST := rtl/kor_tm.f
+TM_CHECKER_LIST := rtl/kor_tm_checkers.f
 BUILD_DIR ?= build
 
 # Shipped builds and their parameter overrides
@@ -21,10 +24,11 @@ SLANG ?= slang
 
 .PHONY: all lint test elab formal model synth synth-units equiv pnr gls clean coverage mutants
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(BUILDS))
+.PHONY: lint-tm elab-tm synth-tm
 
 all: lint test elab
 
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) lint-tm
 
 # Lint each build twice: the design alone, and with the bound checkers as simulation reads it
 $(addprefix lint-,$(BUILDS)): lint-%:
@@ -34,13 +38,22 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 		$(LINT_WAIVERS) -f $(RTL_LIST) -f $(CHECKER_LIST)
 	$(SLANG) --quiet --top $(TOP) $(addprefix -G ,$(PARAMS_$*)) -f $(RTL_LIST) -f $(CHECKER_LIST)
 
+lint-tm:
+	$(VERILATOR) --lint-only -Wall --top-module $(TM_TOP) $(LINT_WAIVERS) -f $(TM_RTL_LIST)
+	$(VERILATOR) --lint-only -Wall --assert --top-module $(TM_TOP) $(LINT_WAIVERS) \
+		-f $(TM_RTL_LIST) -f $(TM_CHECKER_LIST)
+	$(SLANG) --quiet --top $(TM_TOP) -f $(TM_RTL_LIST) -f $(TM_CHECKER_LIST)
+
 test:
 	$(MAKE) -C dv test
 
-elab: $(addprefix elab-,$(BUILDS))
+elab: $(addprefix elab-,$(BUILDS)) elab-tm
 
 $(addprefix elab-,$(BUILDS)): elab-%:
 	$(ELAB) $(addprefix -G ,$(PARAMS_$*)) -f $(RTL_LIST)
+
+elab-tm:
+	$(ELAB_TM) -f $(TM_RTL_LIST)
 
 # Line and branch coverage of the RTL over the top-level runs (COVERAGE_MIN in percent)
 COVERAGE_MIN ?= 90
@@ -59,7 +72,7 @@ model:
 
 # Synthesis of every build, each into its own folder. The default build also keeps what the
 # equivalence check needs.
-synth: $(addprefix synth-,$(BUILDS))
+synth: $(addprefix synth-,$(BUILDS)) synth-tm
 
 synth-default:
 	$(SYNTH) $(BUILD_DIR)/synth $(SYNTH_STAGES)
@@ -67,9 +80,14 @@ synth-default:
 synth-spare_off synth-ctrl_off: synth-%:
 	$(SYNTH) $(BUILD_DIR)/synth-$* $(PARAMS_$*)
 
-# Cells, flops and area of the default build by unit (units.rpt)
+synth-tm:
+	$(SYNTH) $(BUILD_DIR)/synth-tm $(SYNTH_TM)
+
+# Cells, flops and area by unit (units.rpt) of the adapter's default build and of the traffic
+# manager
 synth-units:
 	$(SYNTH) $(BUILD_DIR)/synth-units $(SYNTH_UNITS)
+	$(SYNTH) $(BUILD_DIR)/synth-units-tm $(SYNTH_UNITS) $(SYNTH_TM)
 
 # Equivalence of a netlist against the RTL, outside CI. NETLIST may name a routed netlist.
 NETLIST ?= $(BUILD_DIR)/synth/$(TOP).v

@@ -16,9 +16,9 @@ runs every group. Rows S1 to S6 each have a test of their own, grouped in the
 runs ``review1`` to ``review6``. Some rows also name a run of the protocol
 models described in *Protocol models*.
 
-====  ========  ====================================  ====================================  ====================================================
+====  ========  ====================================  ====================================  ========================================================
 Id    Severity  Failing case                          Fix                                   Covered by
-====  ========  ====================================  ====================================  ====================================================
+====  ========  ====================================  ====================================  ========================================================
 R1    High      Training sets repeat every 4 words.   A 4-bit set index, the same on all    ``test_bring_up_straight_skewed`` and
                 With 2 or more words of skew between  lanes, goes in every training set.    ``test_bring_up_reversed_skewed``
                 lanes, deskew can line lanes up one   Alignment matches marker and index,   (``make -C dv bringup``), with skew spread over 0 to
@@ -146,7 +146,7 @@ T1    Medium    Every MAP_REQ of a same-width repair  B repeats its request afte
 T2    Medium    With requests repeated past N, B      B repeats only its newest request,    ``test_newer_request_replaces_unanswered_one``
                 could repeat request 1 after making   and a newer one replaces it. Its      (``make -C dv newreq``). The first request is wiped
                 request 2. A takes id 1 as new,       mask holds the lanes of the old one.  for good, B never repeats it after the second, A
-                switches back to the older map, and                                        switches once to the map of both lanes, no retrain.
+                switches back to the older map, and                                         switches once to the map of both lanes, no retrain.
                 the link retrains for nothing.
 T3    Low       At a late switch A may send a NOP     None. It costs one more rewind,       ``test_map_requests_lost_until_switch_flit``
                 stamped with the honoured epoch on    about one round trip, adds one to     (``make -C dv latemap``) measures the repair time
@@ -156,10 +156,82 @@ T4    Low       A wipe of MAP_REQ that corrupts the   The test rewrites the side
                 flit makes A reject it and retrain    NONE with fresh CRCs and check        (``make -C dv latemap``), which fails unless MAP_REQs
                 before N, so a test could pass        bytes, and fails if no request was    were wiped and A switches late.
                 without reaching the change.          wiped.
-====  ========  ====================================  ====================================  ====================================================
+====  ========  ====================================  ====================================  ========================================================
 
 The reviewers also worked through these cases and found them sound: the flit
 byte arithmetic, both cell ports saturated and one port alone, the credit loop
 (about 72 cycles against 128-slot pools), the control latency budget, a single
 lost flit and its replay, the memory port counts, and the logic depth of the
 CRC trees and lane multiplexers at 400 MHz.
+
+Traffic manager
+===============
+
+The plan of the traffic manager was reviewed in the same way before design work, by a
+reviewer who had no part in it and saw only the requirements and the plan. Rows TM1 to TM9
+come from that review, and every fix is part of the *Korea-D2D traffic manager
+specification*. Each test named below is a cocotb test of the traffic manager's testbench,
+and the make command after it runs the group that contains it. TM2 is also covered by the
+queue manager's own testbench (``make -C dv unit_qmgr``).
+
+====  ========  ====================================  ====================================  ========================================================
+Id    Severity  Failing case                          Fix                                   Covered by
+====  ========  ====================================  ====================================  ========================================================
+TM1   High      Ingress 0 sends lossless priority 6   Pause stays per ingress port and      ``test_pair_stalled_class`` (``make -C dv tm_pair``):
+                to both egress ports and egress 1     priority, as in priority flow         kor_tm on adapter A's cell ports, cell class 1 stalled
+                stalls. PG (0,6) reaches XOFF, so     control. The isolation rule and its   at B. No lossless cell dropped, only the priorities
+                egress 0 also loses priority 6 while  target exclude lossless priorities    sending to that port paused, the other port at full
+                egress 1 stalls, against the plan's   that send to the stalled port.        rate. ``test_isolation_stalled_port`` (``make -C dv
+                isolation rule.                                                             tm_isolation``) checks the same at the manager's own
+                                                                                            ports.
+TM2   High      A queue holds one single-unit cell.   Head, tail and count are computed     ``test_tm2_appends_on_start`` (``make -C dv
+                The reader starts it in the cycle in  from all events of the cycle, and     tm_review2``) sweeps the arrival of two cells against
+                which both ports append to the        the head takes the first appended     the start of a queue's only cell over 27 offsets. The
+                queue. The new head comes from a      cell directly when the only cell is   queue manager's checker asserts that no link is written
+                link being written, so the appended   started. No link is written into a    into a unit freed in that cycle, ``kor_tm_checker``
+                cells are lost and the reader walks   started cell or a freed unit.         tracks every unit's place, and the queue manager's
+                into a free unit.                                                           testbench (``make -C dv unit_qmgr``) drives the case
+                                                                                            directly.
+TM3   High      With egress 1 stalled, twelve         The minimum rule admits a cell only   ``test_tm3_minimum_with_empty_pool`` (``make -C dv
+                maximum-length lossy cells enter by   while the shared pool is not          tm_review3``): the pool is used up, the twelve cells
+                the minimum rule with the shared      overdrawn, so the overshoot is one    under their minimum are dropped, and the lossless
+                pool empty. Lossless cells then find  cell per port, which the reserve      priorities pause and finish with no tready hold and no
+                no unit inside their headroom, and    covers.                               exhaustion.
+                both ports hold tready low.
+TM4   High      A flush during a cell being read      The cell being read belongs to the    ``test_tm4_flush_mid_cell``,
+                relinks units already read, so units  reader and is finished. A flush       ``test_tm4_flush_with_appends``,
+                are freed twice. Units on the         relinks whole queues only, a cell     ``test_tm4_flush_tready_low`` and
+                discard list carry no priority, so a  appended in the relink cycle stays,   ``test_tm4_flush_lossless_paused`` (``make -C dv
+                PG can stay paused for good.          and every unit's record names its     tm_review4``): counters back to zero and pause_out
+                                                      owner, which the walker charges       released after each flush.
+                                                      back.
+TM5   Medium    With quanta of one maximum cell and   Quanta are the weight times 64        The ``test_fair_`` tests (``make -C dv tm_fair``): four
+                64-byte cells, 10,000 cells are       bytes, and a negative deficit         weight sets with 64-byte and random cells, 10,000 cells
+                under two DRR rounds, and a queue     carries over.                         each.
+                misses its share by up to 13%.
+TM6   Medium    A scheduler decision every cycle      Each record carries the next unit's   ``test_rate_one_port`` (``make -C dv tm_rate``): one
+                through a 1,024-way byte-count        last flag and byte count, so the      beat per cycle with back-to-back 64-byte cells. ``make
+                lookup, the deficit compare, the      read loop does one lookup per cycle,  synth`` for the clock.
+                rotate and the head mux does not      and the scheduler's choice is
+                close in 2.5 ns.                      registered.
+TM7   Medium    A PG paused with full headroom gets   Frees return headroom first, and XON  ``test_tm7_moving_threshold`` (``make -C dv
+                XON when another queue drains and     needs zero headroom use and shared    tm_review7``): no tready hold and no drop. The admission
+                the threshold rises. It refills to    use below the threshold less the      unit's testbench (``make -C dv unit_admit``) checks the
+                the threshold, and the next pause     hysteresis.                           rule cycle by cycle.
+                finds its headroom used.
+TM8   Medium    A discard list served by 1 in 16      The discard walker frees from the     ``test_rate_one_port_flush`` (``make -C dv tm_rate``):
+                buffer reads lowers the egress rate   records alone, with no buffer read.   one beat per cycle while the walker frees a flush of the
+                below 64 bytes per cycle.                                                   other port.
+TM9   Low       A reset of the manager alone cuts a   The specification states this         ``test_tm9_reset_alone`` (``make -C dv tm_review9``)
+                leaving cell without tlast, and a     outcome, and that the normal reset    checks the stated outcome and every cell after it, and
+                cell arriving is taken as new after   is shared with the pipeline and the   ``test_first_cycle_after_reset`` (``make -C dv
+                reset.                                adapter's ingress.                    tm_reset``) an access on every port in the first cycle
+                                                                                            after reset.
+====  ========  ====================================  ====================================  ========================================================
+
+The reviewer also worked through these cases and found them sound: two appends to one
+queue in port order, a unit freed and reused a cycle later, bank access counts, two lossy
+cells crossing a threshold in one cycle, the length cut, a pipeline that ignores pause,
+egress tready low, pause_in and port disable in mid-cell, storage and flop counts, both
+egress rate rows, latency (about 11 cycles), 2:1 lossless incast, and the depth of the
+reader's chain step and the bank choice.

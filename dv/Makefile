@@ -131,17 +131,20 @@ ctrl0_MODULE := test_smoke
 ctrl0_PARAMS := CTRL_EN=0
 ctrl0_ENV := KOR_CTRL_EN=0
 
+include $(ROOT)/dv/tm.mk
+include $(ROOT)/dv/unit.mk
+
 .PHONY: test model-test sim $(RUNS)
 
-test: model-test
+test: model-test unit
 	@$(MAKE) --no-print-directory -k -j$(JOBS) sim; \
 	$(SIM_PYTHON) $(ROOT)/dv/tests/check_results.py --known-fail "$(KNOWN_FAIL)" \
-		$(foreach run,$(RUNS),$(BUILD)/$(run)/results.xml)
+		$(foreach run,$(TM_RUNS) $(RUNS),$(BUILD)/$(run)/results.xml)
 
 model-test:
 	cd $(ROOT)/dv/model && PYTHONDONTWRITEBYTECODE=1 $(SIM_PYTHON) -m pytest -q -p no:cacheprovider .
 
-sim: $(RUNS)
+sim: $(TM_RUNS) $(RUNS)
 
 $(BUILD)/sim.f: $(RTL_LISTS) $(TB_SOURCES)
 	mkdir -p $(BUILD)

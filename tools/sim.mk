@@ -14,3 +14,6 @@ SIM_RANDOM_INIT = --two-state=random:$(1) $(foreach module,$(SIM_RANDOM_MODULES)
 sim_cocotb = PYGPI_PYTHON_BIN=$(SIM_PYTHON) GPI_USERS="$(SIM_GPI_USERS)" \
 	$(POPPY) sim --timescale 1ns/1ps -vpi $(SIM_VPI) --seed $(4) $(call SIM_RANDOM_INIT,$(4)) \
 	-f $(1) --top $(2) $(foreach parameter,$(3),-G $(parameter))
+
+# Self-checking SystemVerilog testbench of one unit: $(call sim_unit,file list,top,seed)
+sim_unit = $(POPPY) sim --timescale 1ns/1ps --seed $(3) -f $(1) --top $(2)

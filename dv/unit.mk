@@ -11,8 +11,8 @@ unit: $(UNIT_RUNS)
 
 $(UNIT_RUNS): unit_%:
 	rm -rf $(BUILD)/$@ && mkdir -p $(BUILD)/$@
-	cd $(ROOT) && $(POPPY) sim --timescale 1ns/1ps --seed $(SEED) -f dv/unit/kor_tm_$*.f \
-		--top kor_tm_$*_tb > $(BUILD)/$@/sim.log 2>&1; \
+	cd $(ROOT) && $(call sim_unit,dv/unit/kor_tm_$*.f,kor_tm_$*_tb,$(SEED)) \
+		> $(BUILD)/$@/sim.log 2>&1; \
 		status=$$?; tail -n 3 $(BUILD)/$@/sim.log; \
 		if [ $$status -ne 0 ] || ! grep -Eq '$(UNIT_PASS)' $(BUILD)/$@/sim.log; then \
 			echo "$@: FAIL (exit status $$status)"; exit 1; fi; \

@@ -21,10 +21,13 @@ module kor_tm_sched #(
   localparam int unsigned Base = int'(Port) * NumPrios;
   localparam int unsigned MaxShift = 8;
   localparam int unsigned NumShifts = MaxShift + 1;
-  localparam int unsigned ShiftWidth = 4;
 
-  typedef logic [ShiftWidth-1:0] shift_t;
-  typedef logic [FillWidth:0] charge_bytes_t;
+  // A charge is at most one unit, 128 bytes, so a deficit of 256 or more stays positive after
+  // it, and below that the low byte decides.
+  localparam int unsigned SpanWidth = 8;
+  localparam deficit_t Span = deficit_t'(1) << SpanWidth;
+
+  typedef logic [SpanWidth-1:0] span_t;
 
   function automatic prio_t rotate_pick(input logic [NumPrios-1:0] candidates,
                                         input logic [NumPrios-1:0] after_turn);
@@ -47,54 +50,73 @@ module kor_tm_sched #(
     return pick;
   endfunction
 
-  function automatic logic exceeds(input deficit_t value, input charge_bytes_t bytes);
-    return !value[DeficitWidth-1] &&
-        (value[DeficitWidth-2:FillWidth+1] != '0 || value[FillWidth:0] > bytes);
+  // Whether value + w * 2^shift >= 0. For a negative value, -value <= w * 2^shift holds exactly
+  // when ~value >> shift < w, so a shift and an 8-bit compare replace the sum.
+  function automatic logic reaches_zero(input deficit_t value, input weight_t weight,
+                                        input int unsigned shift);
+    logic [DeficitWidth-1:0] whole;
+    whole = ~value >> shift;
+    return !value[DeficitWidth-1] ||
+        (whole[DeficitWidth-1:WeightWidth] == '0 && whole[WeightWidth-1:0] < weight);
   endfunction
 
-  logic          [NumPrios-1:0] pause_held;
-  deficit_t                     deficit           [ NumPrios];
-  deficit_t                     bonus             [ NumPrios];
-  prio_t                        turn;
-  logic                         choice_valid;
-  prio_t                        choice_prio;
-  logic                         reading;
-  prio_t                        reading_prio;
+  // Whether low > fill + 1 for a charged queue, or low > 0 otherwise. low - 1 comes from
+  // registers, so the fill goes straight into the compare.
+  function automatic logic outlasts(input span_t low, input logic charged, input fill_t fill);
+    span_t low_less_one;
+    low_less_one = low - span_t'(1);
+    return low != '0 && (!charged || low_less_one > span_t'(fill));
+  endfunction
 
-  logic                         port_open;
-  logic          [NumPrios-1:0] strict;
-  deficit_t                     quantum           [ NumPrios];
-  logic          [NumPrios-1:0] started;
-  logic          [NumPrios-1:0] eligible;
-  logic          [NumPrios-1:0] eligible_next;
-  logic          [NumPrios-1:0] being_read;
-  charge_bytes_t                spent;
-  charge_bytes_t                amount            [ NumPrios];
-  deficit_t                     balance           [ NumPrios];
-  logic          [NumPrios-1:0] positive;
-  logic          [NumPrios-1:0] topped_positive   [NumShifts];
+  logic     [ NumPrios-1:0] pause_held;
+  deficit_t                 deficit           [ NumPrios];
+  deficit_t                 excess            [ NumPrios];
+  deficit_t                 bonus             [ NumPrios];
+  prio_t                    turn;
+  logic                     choice_valid;
+  prio_t                    choice_prio;
+  logic                     reading;
+  prio_t                    reading_prio;
 
-  logic          [NumPrios-1:0] strict_ready;
-  logic          [NumPrios-1:0] round_ready;
-  logic                         strict_any;
-  prio_t                        strict_pick;
-  logic                         keep_turn;
-  logic          [NumPrios-1:0] pass_ready;
-  logic                         new_round;
-  shift_t                       round_shift;
-  logic          [NumPrios-1:0] round_positive;
-  deficit_t                     round_quanta      [ NumPrios];
-  logic          [NumPrios-1:0] after_turn;
-  prio_t                        pass_pick;
-  prio_t                        round_pick;
-  logic                         candidate_found;
-  prio_t                        candidate_pick;
+  logic                     port_open;
+  logic     [ NumPrios-1:0] strict;
+  weight_t                  weight            [ NumPrios];
+  deficit_t                 quantum           [ NumPrios];
+  logic     [ NumPrios-1:0] started;
+  logic     [ NumPrios-1:0] eligible;
+  logic     [ NumPrios-1:0] eligible_next;
+  logic     [ NumPrios-1:0] being_read;
+  logic     [ NumPrios-1:0] charged;
+  deficit_t                 charge            [ NumPrios];
+  deficit_t                 balance           [ NumPrios];
+  deficit_t                 balance_excess    [ NumPrios];
+  logic     [ NumPrios-1:0] positive;
+  logic     [ NumPrios-1:0] topped_positive   [NumShifts];
 
-  logic                         choice_valid_next;
-  prio_t                        choice_prio_next;
-  prio_t                        turn_next;
-  deficit_t                     deficit_next      [ NumPrios];
-  deficit_t                     bonus_next        [ NumPrios];
+  logic     [ NumPrios-1:0] strict_ready;
+  logic     [ NumPrios-1:0] round_ready;
+  logic                     strict_any;
+  prio_t                    strict_pick;
+  logic                     keep_turn;
+  logic     [ NumPrios-1:0] pass_ready;
+  logic                     new_round;
+  logic     [ NumPrios-1:0] round_candidates  [NumShifts];
+  logic     [NumShifts-1:0] round_any;
+  logic     [NumShifts-1:0] round_shift;
+  prio_t                    round_picks       [NumShifts];
+  logic     [ NumPrios-1:0] after_turn;
+  prio_t                    pass_pick;
+  prio_t                    round_pick;
+  logic                     candidate_found;
+  prio_t                    candidate_pick;
+
+  logic                     choice_valid_next;
+  prio_t                    choice_prio_next;
+  prio_t                    turn_next;
+  deficit_t                 deficit_next      [ NumPrios];
+  deficit_t                 excess_next       [ NumPrios];
+  deficit_t                 round_quanta      [ NumPrios];
+  deficit_t                 bonus_next        [ NumPrios];
 
   // Eligibility, now and after this cycle's start
   assign port_open = cfg.port_enable[Port] && !flush.busy[Port];
@@ -110,18 +132,25 @@ module kor_tm_sched #(
   end
 
   // A queue's deficit is held as deficit + bonus, where the bonus is a new round's quanta,
-  // added in the cycle after the round. That keeps every adder in front of the choice of k.
-  // The charge of a cycle is at most one unit, so a compare of the low byte tells whether the
-  // deficit stays positive after it.
-  assign spent = charge_bytes_t'(sched.charge_fill) + charge_bytes_t'(1);
-
+  // added in the cycle after the round, so no adder follows the choice of k. We also keep the
+  // deficit less 256 (excess). The charge then only meets the low byte, and the round search
+  // compares shifted sums with the weights, so one adder on registers stands in front of the
+  // pick. A quantum q leaves d - charge + q positive when d + q is at least 256, never when
+  // d + q is below 0, and in between the low byte decides.
   always_comb begin
     for (int j = 0; j < NumPrios; j++) begin
-      amount[j]   = (sched.charge && reading_prio == prio_t'(j)) ? spent : '0;
-      balance[j]  = deficit[j] + bonus[j];
-      positive[j] = exceeds(balance[j], amount[j]);
+      balance[j] = deficit[j] + bonus[j];
+      balance_excess[j] = excess[j] + bonus[j];
+      charged[j] = sched.charge && reading_prio == prio_t'(j);
+      positive[j] = !balance_excess[j][DeficitWidth-1] ||
+          (!balance[j][DeficitWidth-1] &&
+           outlasts(balance[j][SpanWidth-1:0], charged[j], sched.charge_fill));
       for (int k = 0; k < NumShifts; k++) begin
-        topped_positive[k][j] = exceeds(balance[j] + (quantum[j] << k), amount[j]);
+        span_t low_sum;
+        low_sum = balance[j][SpanWidth-1:0] + span_t'(quantum[j] << k);
+        topped_positive[k][j] = reaches_zero(balance_excess[j], weight[j], k + QuantumShift) ||
+            (reaches_zero(balance[j], weight[j], k + QuantumShift) &&
+             outlasts(low_sum, charged[j], sched.charge_fill));
       end
     end
   end
@@ -145,29 +174,6 @@ module kor_tm_sched #(
   assign pass_ready = round_ready & positive;
   assign new_round  = !keep_turn && pass_ready == '0 && round_ready != '0;
 
-  // A new round adds 2^k quanta with the smallest k that makes some eligible deficit positive.
-  // When even k = 8 leaves them all spent we add that much anyway and try again next cycle.
-  always_comb begin
-    round_shift = shift_t'(MaxShift);
-    for (int k = MaxShift; k >= 0; k--) begin
-      if ((round_ready & topped_positive[k]) != '0) begin
-        round_shift = shift_t'(k);
-      end
-    end
-    round_positive = '0;
-    for (int j = 0; j < NumPrios; j++) begin
-      round_quanta[j] = '0;
-    end
-    for (int k = 0; k < NumShifts; k++) begin
-      if (round_shift == shift_t'(k)) begin
-        round_positive = round_ready & topped_positive[k];
-        for (int j = 0; j < NumPrios; j++) begin
-          round_quanta[j] = quantum[j] << k;
-        end
-      end
-    end
-  end
-
   // The turn passes in rising priority order from the holder, wrapping. The queues above the
   // holder are searched first, then all of them, which reaches the holder last.
   always_comb begin
@@ -177,10 +183,31 @@ module kor_tm_sched #(
   end
 
   assign pass_pick = rotate_pick(pass_ready, after_turn);
-  assign round_pick = rotate_pick(round_positive, after_turn);
 
-  assign candidate_found = new_round ? round_positive != '0 : pass_ready != '0;
-  assign candidate_pick = new_round ? round_pick : pass_pick;
+  // A new round adds 2^k quanta with the smallest k that makes some eligible deficit positive.
+  // When even k = 8 leaves them all spent we add that much anyway and try again next cycle.
+  // A larger k never turns a queue back, so round_any rises with k and its first one is k.
+  always_comb begin
+    for (int k = 0; k < NumShifts; k++) begin
+      round_candidates[k] = round_ready & topped_positive[k];
+      round_any[k] = round_candidates[k] != '0;
+      round_picks[k] = rotate_pick(round_candidates[k], after_turn);
+    end
+    round_shift[0] = round_any[0];
+    for (int k = 1; k < MaxShift; k++) begin
+      round_shift[k] = round_any[k] && !round_any[k-1];
+    end
+    round_shift[MaxShift] = !round_any[MaxShift-1];
+    round_pick = '0;
+    for (int k = 0; k < NumShifts; k++) begin
+      if (round_shift[k]) begin
+        round_pick = round_picks[k];
+      end
+    end
+  end
+
+  assign candidate_found = new_round ? round_any != '0 : pass_ready != '0;
+  assign candidate_pick  = new_round ? round_pick : pass_pick;
 
   // Next choice
   always_comb begin
@@ -200,22 +227,32 @@ module kor_tm_sched #(
     end
   end
 
-  // Deficit update. Strict queues hold none.
+  // Deficit update. A charge of fill + 1 bytes is added as ~fill. Strict queues hold none.
   always_comb begin
     for (int j = 0; j < NumPrios; j++) begin
-      deficit_next[j] = balance[j] - deficit_t'(amount[j]);
-      bonus_next[j]   = (!strict_any && new_round && round_ready[j]) ? round_quanta[j] : '0;
+      charge[j] = charged[j] ? ~deficit_t'(sched.charge_fill) : '0;
+      deficit_next[j] = balance[j] + charge[j];
+      excess_next[j] = balance_excess[j] + charge[j];
+      round_quanta[j] = '0;
+      for (int k = 0; k < NumShifts; k++) begin
+        if (round_shift[k]) begin
+          round_quanta[j] = quantum[j] << k;
+        end
+      end
+      bonus_next[j] = (!strict_any && new_round && round_ready[j]) ? round_quanta[j] : '0;
       if (strict[j] || (!eligible[j] && !being_read[j])) begin
         deficit_next[j] = '0;
+        excess_next[j]  = -Span;
         bonus_next[j]   = '0;
       end
     end
   end
 
-  // Quanta are registered to keep the weight decode off the round path. A weight acts at the
-  // next round anyway.
+  // Weights and quanta are registered to keep the weight decode off the round path. A weight
+  // acts at the next round anyway.
   always_ff @(posedge clk) begin
     for (int j = 0; j < NumPrios; j++) begin
+      weight[j] <= (cfg.queue[Base+j].weight == '0) ? weight_t'(1) : cfg.queue[Base+j].weight;
       quantum[j] <= deficit_t'({
         (cfg.queue[Base+j].weight == '0) ? weight_t'(1) : cfg.queue[Base+j].weight, QuantumShift'(0)
       });
@@ -236,6 +273,7 @@ module kor_tm_sched #(
       reading_prio <= '0;
       for (int j = 0; j < NumPrios; j++) begin
         deficit[j] <= '0;
+        excess[j]  <= -Span;
         bonus[j]   <= '0;
       end
     end else begin
@@ -244,6 +282,7 @@ module kor_tm_sched #(
       choice_prio  <= choice_prio_next;
       for (int j = 0; j < NumPrios; j++) begin
         deficit[j] <= deficit_next[j];
+        excess[j]  <= excess_next[j];
         bonus[j]   <= bonus_next[j];
       end
       if (sched.start) begin

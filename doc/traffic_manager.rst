@@ -433,7 +433,8 @@ Read arbiter and egress
 
 The buffer does one read per cycle, shared by the two egress ports round robin. A port
 takes part when it has a cell in progress or a chosen queue, and room in its output FIFO
-for one more unit. A read frees its unit at once. The unit's data go to the port's output
+for one more unit. A read frees its unit in the next cycle, from registers, so the record
+lookup of the read does not reach the counters in the same cycle. The unit's data go to the port's output
 FIFO, which splits them into one or two beats. The next address is the link of the unit
 just read, or, when that unit was the last of its cell, the head of the queue that the
 port's scheduler has chosen.
@@ -650,8 +651,8 @@ The timing that the units agree on:
   port asks for a unit only when it will write it if granted, and a grant always means a
   write in that cycle.
 - The read address is registered. In the cycle a unit is read, the reader looks up its
-  record, frees it and charges its bytes to the scheduler, and the data reach the port's
-  FIFO in the next cycle. ``unit_if.room`` counts reads already granted.
+  record and charges its bytes to the scheduler. In the next cycle the data reach the
+  port's FIFO and the unit is freed (``free_read``) with the owner from its record. ``unit_if.room`` counts reads already granted.
 - The reader starts a queue's head cell in the cycle it takes the head as the next read
   address (``queue_if.start``). The scheduler's choice is registered, and it accounts for a
   start in the cycle it is made, so it never names a queue whose only cell has just been

@@ -134,6 +134,8 @@ ctrl0_ENV := KOR_CTRL_EN=0
 include $(ROOT)/dv/tm.mk
 include $(ROOT)/dv/unit.mk
 
+.DEFAULT_GOAL := test
+
 .PHONY: test model-test sim $(RUNS)
 
 test: model-test unit

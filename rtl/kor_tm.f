@@ -25,6 +25,7 @@ rtl/kor_tm_qmgr.sv
 rtl/kor_tm_sched.sv
 rtl/kor_tm_read_arb.sv
 rtl/kor_tm_egress.sv
+rtl/kor_tm_event_counter.sv
 rtl/kor_tm_apb_counters.sv
 rtl/kor_tm_apb_regs.sv
 rtl/kor_tm.sv

@@ -4,7 +4,8 @@ module kor_tm_apb_checker
   import kor_tm_pkg::*;
 #(
     parameter int unsigned NumCounters = 1,
-    parameter int unsigned NumWideCounters = 1
+    parameter int unsigned NumWideCounters = 1,
+    parameter int unsigned NumReadSelects = 1
 ) (
     input logic                                                    clk,
     input logic                                                    rst_n,
@@ -17,6 +18,8 @@ module kor_tm_apb_checker
     input logic                                                    pready,
     input logic                                                    pslverr,
     input logic                                                    irq,
+    input logic                                                    read_mapped,
+    input logic        [ NumReadSelects-1:0]                       read_select,
     input logic        [        NumIrqs-1:0]                       int_status,
     input logic        [        NumIrqs-1:0]                       int_enable,
     input logic        [        NumIrqs-1:0]                       int_events,
@@ -76,6 +79,13 @@ module kor_tm_apb_checker
 
   a_error_reads_zero :
   assert property (pslverr |-> prdata == '0);
+
+  // The read selects come from the setup cycle, so they must match the address of the access
+  a_read_mapped :
+  assert property (access |-> read_mapped == mapped);
+
+  a_one_read_select :
+  assert property (access |-> $onehot0(read_select) && (read_select != '0) == mapped);
 
   m_setup_then_access :
   assume property (psel && !penable |=> psel && penable);
@@ -186,7 +196,8 @@ endmodule
 
 bind kor_tm_apb_regs kor_tm_apb_checker #(
     .NumCounters    (4 + 5 * kor_tm_pkg::NumPgs + 5 * kor_tm_pkg::NumQueues),
-    .NumWideCounters(kor_tm_pkg::NumPgs + 2 * kor_tm_pkg::NumQueues)
+    .NumWideCounters(kor_tm_pkg::NumPgs + 2 * kor_tm_pkg::NumQueues),
+    .NumReadSelects (NumGlobalWords + 2 * NumBlockWords)
 ) u_apb_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -199,6 +210,8 @@ bind kor_tm_apb_regs kor_tm_apb_checker #(
     .pready(pready),
     .pslverr(pslverr),
     .irq(irq),
+    .read_mapped(mapped_q),
+    .read_select({global_select_q, pg_select_q, queue_select_q}),
     .int_status(int_status_q),
     .int_enable(int_enable_q),
     .int_events(int_events),

@@ -1,8 +1,9 @@
 // APB3 register block of the traffic manager.
-// Accesses complete without wait states, and a read is a plain mux of the registers, so it
-// sees the value before that cycle's update. Cell events, flush progress and the XOFF state
-// are registered on entry and land in the counters and interrupt status one cycle later.
-// The 48-bit byte counters are read through one shadow register loaded by a low-word read.
+// Accesses complete without wait states. The address is decoded in the setup cycle into
+// registered selects, so the access cycle only muxes the registers and sees their value before
+// that cycle's update. Cell events and flush progress are registered on entry and land in the
+// counters and interrupt status one cycle later. The 48-bit byte counters are read through one
+// shadow register loaded by a low-word read.
 
 module kor_tm_apb_regs #(
     parameter int unsigned PAUSE_RESPONSE = 32
@@ -36,6 +37,9 @@ module kor_tm_apb_regs #(
   localparam int unsigned BlockWidth = 4;
   localparam int unsigned OffsetWidth = 4;
   localparam int unsigned ShadowWidth = WideCounterWidth - CounterWidth;
+  localparam int unsigned NumGlobalWords = 21;
+  localparam int unsigned NumBlockWords = 13;
+  localparam int unsigned NumBlocks = 2 ** BlockWidth;
 
   // Address regions, paddr[11:10]
   localparam logic [1:0] RegionGlobal = 2'd0;
@@ -125,99 +129,105 @@ module kor_tm_apb_regs #(
   end
 
   // Access decode
-  logic          [   WordWidth-1:0]                       word;
-  logic          [             1:0]                       region;
-  logic          [  BlockWidth-1:0]                       block;
-  logic          [ OffsetWidth-1:0]                       offset;
-  logic                                                   access;
-  logic                                                   mapped;
-  logic                                                   write;
-  logic                                                   read;
-  logic                                                   global_write;
-  logic          [      NumPgs-1:0]                       pg_write;
-  logic          [   NumQueues-1:0]                       queue_write;
+  logic [WordWidth-1:0] word;
+  logic [1:0] region;
+  logic [BlockWidth-1:0] block;
+  logic [OffsetWidth-1:0] offset;
+  logic access;
+  logic mapped;
+  logic write;
+  logic global_write;
+  logic [NumPgs-1:0] pg_write;
+  logic [NumQueues-1:0] queue_write;
+  logic setup;
+  logic read_access;
+
+  // Read selects, decoded in the setup cycle
+  logic [NumGlobalWords-1:0] global_select;
+  logic [NumBlockWords-1:0] pg_select;
+  logic [NumBlockWords-1:0] queue_select;
+  logic [NumBlocks-1:0] block_select;
+  logic [NumGlobalWords-1:0] global_select_q;
+  logic [NumBlockWords-1:0] pg_select_q;
+  logic [NumBlockWords-1:0] queue_select_q;
+  logic [NumBlocks-1:0] block_select_q;
+  logic mapped_q;
 
   // Registers
-  logic          [    NumPorts-1:0]                       port_enable_q;
-  cell_length_t                                           max_length_q;
-  unit_count_t                                            headroom_pool_q;
-  unit_count_t                                            reserve_q;
-  pg_cfg_t                                                pg_q                   [   NumPgs];
-  pg_cfg_t                                                pg_next                [   NumPgs];
-  queue_cfg_t                                             queue_q                [NumQueues];
-  queue_cfg_t                                             queue_next             [NumQueues];
-  unit_count_t                                            free_low_q;
-  unit_count_t                                            pg_watermark_q         [   NumPgs];
-  unit_count_t                                            queue_watermark_q      [NumQueues];
-  logic          [     NumIrqs-1:0]                       int_status_q;
-  logic          [     NumIrqs-1:0]                       int_enable_q;
-  logic          [     NumIrqs-1:0]                       int_events;
-  logic          [     NumIrqs-1:0]                       int_clear;
-  logic          [    NumPorts-1:0]                       flush_start_q;
-  logic          [ ShadowWidth-1:0]                       shadow_q;
+  logic [NumPorts-1:0] port_enable_q;
+  cell_length_t max_length_q;
+  unit_count_t headroom_pool_q;
+  unit_count_t reserve_q;
+  pg_cfg_t pg_q[NumPgs];
+  pg_cfg_t pg_next[NumPgs];
+  queue_cfg_t queue_q[NumQueues];
+  queue_cfg_t queue_next[NumQueues];
+  unit_count_t free_low_q;
+  unit_count_t pg_watermark_q[NumPgs];
+  unit_count_t queue_watermark_q[NumQueues];
+  logic [NumIrqs-1:0] int_status_q;
+  logic [NumIrqs-1:0] int_enable_q;
+  logic [NumIrqs-1:0] int_events;
+  logic [NumIrqs-1:0] int_clear;
+  logic [NumPorts-1:0] flush_start_q;
+  logic [ShadowWidth-1:0] shadow_q;
 
   // Entry registers
-  logic          [    NumPorts-1:0]                       in_valid_q;
-  queue_t        [    NumPorts-1:0]                       in_queue_q;
-  cell_length_t  [    NumPorts-1:0]                       in_bytes_q;
-  cell_outcome_e [    NumPorts-1:0]                       in_outcome_q;
-  logic          [    NumPorts-1:0]                       in_exhaust_q;
-  logic          [    NumPorts-1:0]                       out_valid_q;
-  prio_t         [    NumPorts-1:0]                       out_prio_q;
-  cell_length_t  [    NumPorts-1:0]                       out_bytes_q;
-  cell_outcome_e [    NumPorts-1:0]                       out_outcome_q;
-  logic                                                   moved_valid_q;
-  queue_t                                                 moved_queue_q;
-  unit_count_t                                            moved_cells_q;
-  logic          [      NumPgs-1:0]                       xoff_q;
-  logic          [      NumPgs-1:0]                       xoff_prev_q;
-  logic          [    NumPorts-1:0]                       busy_q;
-  logic          [    NumPorts-1:0]                       busy_prev_q;
+  logic [NumPorts-1:0] busy_q;
+  logic [NumPorts-1:0] busy_prev_q;
+  logic cut_event;
+  logic dropped_event;
+  logic exhaust_event;
 
   // Counter clears and counts
-  logic                                                   cut_cells_clear;
-  logic                                                   flushed_cells_clear;
-  logic                                                   exhaust_events_clear;
-  logic                                                   dropped_cells_clear;
-  logic          [      NumPgs-1:0]                       pg_cells_clear;
-  logic          [      NumPgs-1:0]                       pg_bytes_clear;
-  logic          [      NumPgs-1:0]                       pg_dropped_clear;
-  logic          [      NumPgs-1:0]                       pg_cut_clear;
-  logic          [      NumPgs-1:0]                       pg_xoff_clear;
-  logic          [      NumPgs-1:0]                       pg_paused_clear;
-  logic          [   NumQueues-1:0]                       queue_cells_clear;
-  logic          [   NumQueues-1:0]                       queue_bytes_clear;
-  logic          [   NumQueues-1:0]                       queue_dropped_clear;
-  logic          [   NumQueues-1:0]                       queue_cut_clear;
-  logic          [   NumQueues-1:0]                       queue_flushed_clear;
-  logic          [   NumQueues-1:0]                       queue_sent_clear;
-  logic          [   NumQueues-1:0]                       queue_sent_bytes_clear;
+  logic cut_cells_clear;
+  logic flushed_cells_clear;
+  logic exhaust_events_clear;
+  logic dropped_cells_clear;
+  logic [NumPgs-1:0] pg_cells_clear;
+  logic [NumPgs-1:0] pg_bytes_clear;
+  logic [NumPgs-1:0] pg_dropped_clear;
+  logic [NumPgs-1:0] pg_cut_clear;
+  logic [NumPgs-1:0] pg_xoff_clear;
+  logic [NumPgs-1:0] pg_paused_clear;
+  logic [NumQueues-1:0] queue_cells_clear;
+  logic [NumQueues-1:0] queue_bytes_clear;
+  logic [NumQueues-1:0] queue_dropped_clear;
+  logic [NumQueues-1:0] queue_cut_clear;
+  logic [NumQueues-1:0] queue_flushed_clear;
+  logic [NumQueues-1:0] queue_sent_clear;
+  logic [NumQueues-1:0] queue_sent_bytes_clear;
 
-  logic          [CounterWidth-1:0]                       cut_cells;
-  logic          [CounterWidth-1:0]                       flushed_cells;
-  logic          [CounterWidth-1:0]                       exhaust_events;
-  logic          [CounterWidth-1:0]                       dropped_cells;
-  logic          [      NumPgs-1:0][    CounterWidth-1:0] pg_cells;
-  logic          [      NumPgs-1:0][WideCounterWidth-1:0] pg_bytes;
-  logic          [      NumPgs-1:0][    CounterWidth-1:0] pg_dropped;
-  logic          [      NumPgs-1:0][    CounterWidth-1:0] pg_cut;
-  logic          [      NumPgs-1:0][    CounterWidth-1:0] pg_xoff;
-  logic          [      NumPgs-1:0][    CounterWidth-1:0] pg_paused;
-  logic          [   NumQueues-1:0][    CounterWidth-1:0] queue_cells;
-  logic          [   NumQueues-1:0][WideCounterWidth-1:0] queue_bytes;
-  logic          [   NumQueues-1:0][    CounterWidth-1:0] queue_dropped;
-  logic          [   NumQueues-1:0][    CounterWidth-1:0] queue_cut;
-  logic          [   NumQueues-1:0][    CounterWidth-1:0] queue_flushed;
-  logic          [   NumQueues-1:0][    CounterWidth-1:0] queue_sent;
-  logic          [   NumQueues-1:0][WideCounterWidth-1:0] queue_sent_bytes;
+  logic [CounterWidth-1:0] cut_cells;
+  logic [CounterWidth-1:0] flushed_cells;
+  logic [CounterWidth-1:0] exhaust_events;
+  logic [CounterWidth-1:0] dropped_cells;
+  logic [NumPgs-1:0][CounterWidth-1:0] pg_cells;
+  logic [NumPgs-1:0][WideCounterWidth-1:0] pg_bytes;
+  logic [NumPgs-1:0][CounterWidth-1:0] pg_dropped;
+  logic [NumPgs-1:0][CounterWidth-1:0] pg_cut;
+  logic [NumPgs-1:0][CounterWidth-1:0] pg_xoff;
+  logic [NumPgs-1:0][CounterWidth-1:0] pg_paused;
+  logic [NumQueues-1:0][CounterWidth-1:0] queue_cells;
+  logic [NumQueues-1:0][WideCounterWidth-1:0] queue_bytes;
+  logic [NumQueues-1:0][CounterWidth-1:0] queue_dropped;
+  logic [NumQueues-1:0][CounterWidth-1:0] queue_cut;
+  logic [NumQueues-1:0][CounterWidth-1:0] queue_flushed;
+  logic [NumQueues-1:0][CounterWidth-1:0] queue_sent;
+  logic [NumQueues-1:0][WideCounterWidth-1:0] queue_sent_bytes;
 
   // Read data
-  logic          [   DataWidth-1:0]                       global_data;
-  logic          [   DataWidth-1:0]                       pg_data;
-  logic          [   DataWidth-1:0]                       queue_data;
-  logic          [   DataWidth-1:0]                       read_data;
-  logic                                                   load_shadow;
-  logic          [ ShadowWidth-1:0]                       shadow_next;
+  logic [DataWidth-1:0] global_value[NumGlobalWords];
+  logic [DataWidth-1:0] pg_value[NumBlocks][NumBlockWords];
+  logic [DataWidth-1:0] queue_value[NumBlocks][NumBlockWords];
+  logic [DataWidth-1:0] pg_word[NumBlockWords];
+  logic [DataWidth-1:0] queue_word[NumBlockWords];
+  logic [DataWidth-1:0] read_data;
+  logic [ShadowWidth-1:0] pg_bytes_high;
+  logic [ShadowWidth-1:0] queue_bytes_high;
+  logic [ShadowWidth-1:0] queue_sent_bytes_high;
+  logic load_shadow;
+  logic [ShadowWidth-1:0] shadow_next;
 
   // Access decode
   assign word   = paddr[AddrWidth-1:2];
@@ -226,7 +236,7 @@ module kor_tm_apb_regs #(
   assign offset = paddr[2+:OffsetWidth];
   assign access = rst_n && psel && penable;
   assign write  = access && pwrite && mapped;
-  assign read   = access && !pwrite && mapped;
+  assign setup  = psel && !penable;
 
   always_comb begin
     mapped = 1'b0;
@@ -249,123 +259,174 @@ module kor_tm_apb_regs #(
     end
   end
 
-  // Global reads
+  // Read selects
   always_comb begin
-    global_data = '0;
-    unique case (word)
-      AddrId:            global_data = IdValue;
-      AddrVersion:       global_data = VersionValue;
-      AddrBuild: begin
-        global_data[15:0]  = 16'(BufferUnits);
-        global_data[23:16] = 8'(PAUSE_RESPONSE);
+    global_select = '0;
+    pg_select     = '0;
+    queue_select  = '0;
+    block_select  = '0;
+    if (paddr[1:0] == 2'b00) begin
+      for (int index = 0; index < NumGlobalWords; index++) begin
+        global_select[index] = word == WordWidth'(index);
       end
-      AddrCtrl:          global_data[NumPorts-1:0] = port_enable_q;
-      AddrStatus: begin
-        global_data[NumPorts-1:0] = flush.busy | flush_start_q;
-        global_data[NumPorts]     = flush.discard_busy;
+      if (region == RegionPg && offset <= LastBlockOffset) begin
+        pg_select[offset] = 1'b1;
       end
-      AddrMaxLength:     global_data[CellLengthWidth-1:0] = max_length_q;
-      AddrHeadroomPool:  global_data[UnitCountWidth-1:0] = headroom_pool_q;
-      AddrReserve:       global_data[UnitCountWidth-1:0] = reserve_q;
-      AddrSharedSize:    global_data[UnitCountWidth-1:0] = acct.shared_size;
-      AddrSharedUsed:    global_data[UnitCountWidth-1:0] = acct.shared_used;
-      AddrHeadroomUsed:  global_data[UnitCountWidth-1:0] = acct.headroom_used;
-      AddrFreeUnits:     global_data[UnitCountWidth-1:0] = acct.free_units;
-      AddrFreeLow:       global_data[UnitCountWidth-1:0] = free_low_q;
-      AddrIntStatus:     global_data[NumIrqs-1:0] = int_status_q;
-      AddrIntEnable:     global_data[NumIrqs-1:0] = int_enable_q;
-      AddrPauseStatus:   global_data[NumPgs-1:0] = acct.xoff;
-      AddrCutCells:      global_data = cut_cells;
-      AddrFlushedCells:  global_data = flushed_cells;
-      AddrExhaustEvents: global_data = exhaust_events;
-      AddrDroppedCells:  global_data = dropped_cells;
-      default:           global_data = '0;
-    endcase
+      if (region == RegionQueue && offset <= LastBlockOffset) begin
+        queue_select[offset] = 1'b1;
+      end
+    end
+    block_select[block] = 1'b1;
   end
 
-  // PG block reads
-  always_comb begin
-    pg_data = '0;
-    unique case (offset)
-      PgCfg: begin
-        pg_data[0]   = pg_q[block].lossless;
-        pg_data[6:4] = pg_q[block].alpha;
-      end
-      PgMin: pg_data[UnitCountWidth-1:0] = pg_q[block].min;
-      PgHeadroom: pg_data[UnitCountWidth-1:0] = pg_q[block].headroom;
-      PgHyst: pg_data[UnitCountWidth-1:0] = pg_q[block].hysteresis;
-      PgUse: begin
-        pg_data[UnitCountWidth-1:0] = acct.pg_used[block];
-        pg_data[16+:UnitCountWidth] = acct.pg_headroom[block];
-      end
-      PgWatermark: pg_data[UnitCountWidth-1:0] = pg_watermark_q[block];
-      PgCells: pg_data = pg_cells[block];
-      PgBytesLo: pg_data = pg_bytes[block][CounterWidth-1:0];
-      PgBytesHi: pg_data[ShadowWidth-1:0] = shadow_q;
-      PgDropped: pg_data = pg_dropped[block];
-      PgCut: pg_data = pg_cut[block];
-      PgXoff: pg_data = pg_xoff[block];
-      PgPaused: pg_data = pg_paused[block];
-      default: pg_data = '0;
-    endcase
+  // The selects load in every setup cycle, reset or not, because a setup in the last cycle of
+  // reset is followed by an access in the first cycle after it. They matter only in an access.
+  always_ff @(posedge clk) begin
+    if (setup) begin
+      global_select_q <= global_select;
+      pg_select_q     <= pg_select;
+      queue_select_q  <= queue_select;
+      block_select_q  <= block_select;
+      mapped_q        <= mapped;
+    end
   end
 
-  // Queue block reads
+  // Global values
   always_comb begin
-    queue_data = '0;
-    unique case (offset)
-      QueueCfg: begin
-        queue_data[0]    = queue_q[block].strict;
-        queue_data[6:4]  = queue_q[block].alpha;
-        queue_data[15:8] = queue_q[block].weight;
-      end
-      QueueMin: queue_data[UnitCountWidth-1:0] = queue_q[block].min;
-      QueueUse: begin
-        queue_data[UnitCountWidth-1:0] = acct.queue_used[block];
-        queue_data[16+:UnitCountWidth] = queue.cells[block];
-      end
-      QueueWatermark: queue_data[UnitCountWidth-1:0] = queue_watermark_q[block];
-      QueueCells: queue_data = queue_cells[block];
-      QueueBytesLo: queue_data = queue_bytes[block][CounterWidth-1:0];
-      QueueBytesHi: queue_data[ShadowWidth-1:0] = shadow_q;
-      QueueDropped: queue_data = queue_dropped[block];
-      QueueCut: queue_data = queue_cut[block];
-      QueueFlushed: queue_data = queue_flushed[block];
-      QueueSent: queue_data = queue_sent[block];
-      QueueSentBytesLo: queue_data = queue_sent_bytes[block][CounterWidth-1:0];
-      QueueSentBytesHi: queue_data[ShadowWidth-1:0] = shadow_q;
-      default: queue_data = '0;
-    endcase
+    for (int index = 0; index < NumGlobalWords; index++) begin
+      global_value[index] = '0;
+      unique case (WordWidth'(index))
+        AddrId:            global_value[index] = IdValue;
+        AddrVersion:       global_value[index] = VersionValue;
+        AddrBuild: begin
+          global_value[index][15:0]  = 16'(BufferUnits);
+          global_value[index][23:16] = 8'(PAUSE_RESPONSE);
+        end
+        AddrCtrl:          global_value[index][NumPorts-1:0] = port_enable_q;
+        AddrStatus: begin
+          global_value[index][NumPorts-1:0] = flush.busy | flush_start_q;
+          global_value[index][NumPorts]     = flush.discard_busy;
+        end
+        AddrMaxLength:     global_value[index][CellLengthWidth-1:0] = max_length_q;
+        AddrHeadroomPool:  global_value[index][UnitCountWidth-1:0] = headroom_pool_q;
+        AddrReserve:       global_value[index][UnitCountWidth-1:0] = reserve_q;
+        AddrSharedSize:    global_value[index][UnitCountWidth-1:0] = acct.shared_size;
+        AddrSharedUsed:    global_value[index][UnitCountWidth-1:0] = acct.shared_used;
+        AddrHeadroomUsed:  global_value[index][UnitCountWidth-1:0] = acct.headroom_used;
+        AddrFreeUnits:     global_value[index][UnitCountWidth-1:0] = acct.free_units;
+        AddrFreeLow:       global_value[index][UnitCountWidth-1:0] = free_low_q;
+        AddrIntStatus:     global_value[index][NumIrqs-1:0] = int_status_q;
+        AddrIntEnable:     global_value[index][NumIrqs-1:0] = int_enable_q;
+        AddrPauseStatus:   global_value[index][NumPgs-1:0] = acct.xoff;
+        AddrCutCells:      global_value[index] = cut_cells;
+        AddrFlushedCells:  global_value[index] = flushed_cells;
+        AddrExhaustEvents: global_value[index] = exhaust_events;
+        AddrDroppedCells:  global_value[index] = dropped_cells;
+        default:           global_value[index] = '0;
+      endcase
+    end
   end
 
+  // PG and queue block values. The high words read the shadow, which is muxed in below.
   always_comb begin
-    unique case (region)
-      RegionGlobal: read_data = global_data;
-      RegionPg: read_data = pg_data;
-      RegionQueue: read_data = queue_data;
-      default: read_data = '0;
-    endcase
+    for (int index = 0; index < NumBlocks; index++) begin
+      for (int offset_index = 0; offset_index < NumBlockWords; offset_index++) begin
+        pg_value[index][offset_index]    = '0;
+        queue_value[index][offset_index] = '0;
+      end
+
+      pg_value[index][PgCfg][0] = pg_q[index].lossless;
+      pg_value[index][PgCfg][6:4] = pg_q[index].alpha;
+      pg_value[index][PgMin][UnitCountWidth-1:0] = pg_q[index].min;
+      pg_value[index][PgHeadroom][UnitCountWidth-1:0] = pg_q[index].headroom;
+      pg_value[index][PgHyst][UnitCountWidth-1:0] = pg_q[index].hysteresis;
+      pg_value[index][PgUse][UnitCountWidth-1:0] = acct.pg_used[index];
+      pg_value[index][PgUse][16+:UnitCountWidth] = acct.pg_headroom[index];
+      pg_value[index][PgWatermark][UnitCountWidth-1:0] = pg_watermark_q[index];
+      pg_value[index][PgCells] = pg_cells[index];
+      pg_value[index][PgBytesLo] = pg_bytes[index][CounterWidth-1:0];
+      pg_value[index][PgDropped] = pg_dropped[index];
+      pg_value[index][PgCut] = pg_cut[index];
+      pg_value[index][PgXoff] = pg_xoff[index];
+      pg_value[index][PgPaused] = pg_paused[index];
+
+      queue_value[index][QueueCfg][0] = queue_q[index].strict;
+      queue_value[index][QueueCfg][6:4] = queue_q[index].alpha;
+      queue_value[index][QueueCfg][15:8] = queue_q[index].weight;
+      queue_value[index][QueueMin][UnitCountWidth-1:0] = queue_q[index].min;
+      queue_value[index][QueueUse][UnitCountWidth-1:0] = acct.queue_used[index];
+      queue_value[index][QueueUse][16+:UnitCountWidth] = queue.cells[index];
+      queue_value[index][QueueWatermark][UnitCountWidth-1:0] = queue_watermark_q[index];
+      queue_value[index][QueueCells] = queue_cells[index];
+      queue_value[index][QueueBytesLo] = queue_bytes[index][CounterWidth-1:0];
+      queue_value[index][QueueDropped] = queue_dropped[index];
+      queue_value[index][QueueCut] = queue_cut[index];
+      queue_value[index][QueueFlushed] = queue_flushed[index];
+      queue_value[index][QueueSent] = queue_sent[index];
+      queue_value[index][QueueSentBytesLo] = queue_sent_bytes[index][CounterWidth-1:0];
+    end
   end
 
-  assign prdata  = read ? read_data : '0;
-  assign pready  = rst_n;
-  assign pslverr = access && !mapped;
+  // Block mux
+  always_comb begin
+    for (int offset_index = 0; offset_index < NumBlockWords; offset_index++) begin
+      pg_word[offset_index]    = '0;
+      queue_word[offset_index] = '0;
+      for (int index = 0; index < NumBlocks; index++) begin
+        pg_word[offset_index] |= block_select_q[index] ? pg_value[index][offset_index] : '0;
+        queue_word[offset_index] |= block_select_q[index] ? queue_value[index][offset_index] : '0;
+      end
+    end
+    pg_word[PgBytesHi][ShadowWidth-1:0] = shadow_q;
+    queue_word[QueueBytesHi][ShadowWidth-1:0] = shadow_q;
+    queue_word[QueueSentBytesHi][ShadowWidth-1:0] = shadow_q;
+  end
+
+  // Word mux
+  always_comb begin
+    read_data = '0;
+    for (int index = 0; index < NumGlobalWords; index++) begin
+      read_data |= global_select_q[index] ? global_value[index] : '0;
+    end
+    for (int index = 0; index < NumBlockWords; index++) begin
+      read_data |= pg_select_q[index] ? pg_word[index] : '0;
+      read_data |= queue_select_q[index] ? queue_word[index] : '0;
+    end
+  end
+
+  assign read_access = access && !pwrite;
+  assign prdata = read_access ? read_data : '0;
+  assign pready = rst_n;
+  assign pslverr = access && !mapped_q;
 
   // Byte counter shadow
   always_comb begin
+    pg_bytes_high         = '0;
+    queue_bytes_high      = '0;
+    queue_sent_bytes_high = '0;
+    for (int index = 0; index < NumBlocks; index++) begin
+      if (block_select_q[index]) begin
+        pg_bytes_high |= pg_bytes[index][WideCounterWidth-1:CounterWidth];
+        queue_bytes_high |= queue_bytes[index][WideCounterWidth-1:CounterWidth];
+        queue_sent_bytes_high |= queue_sent_bytes[index][WideCounterWidth-1:CounterWidth];
+      end
+    end
+  end
+
+  always_comb begin
     load_shadow = 1'b0;
     shadow_next = '0;
-    if (read && region == RegionPg && offset == PgBytesLo) begin
+    if (read_access && pg_select_q[PgBytesLo]) begin
       load_shadow = 1'b1;
-      shadow_next = pg_bytes[block][WideCounterWidth-1:CounterWidth];
+      shadow_next = pg_bytes_high;
     end
-    if (read && region == RegionQueue && offset == QueueBytesLo) begin
+    if (read_access && queue_select_q[QueueBytesLo]) begin
       load_shadow = 1'b1;
-      shadow_next = queue_bytes[block][WideCounterWidth-1:CounterWidth];
+      shadow_next = queue_bytes_high;
     end
-    if (read && region == RegionQueue && offset == QueueSentBytesLo) begin
+    if (read_access && queue_select_q[QueueSentBytesLo]) begin
       load_shadow = 1'b1;
-      shadow_next = queue_sent_bytes[block][WideCounterWidth-1:CounterWidth];
+      shadow_next = queue_sent_bytes_high;
     end
   end
 
@@ -514,53 +575,23 @@ module kor_tm_apb_regs #(
 
   assign flush.start = flush_start_q;
 
-  // Entry registers
+  // Flush progress on entry
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      in_valid_q    <= '0;
-      in_queue_q    <= '0;
-      in_bytes_q    <= '0;
-      in_outcome_q  <= {NumPorts{CellStored}};
-      in_exhaust_q  <= '0;
-      out_valid_q   <= '0;
-      out_prio_q    <= '0;
-      out_bytes_q   <= '0;
-      out_outcome_q <= {NumPorts{CellStored}};
-      moved_valid_q <= 1'b0;
-      moved_queue_q <= '0;
-      moved_cells_q <= '0;
-      xoff_q        <= '0;
-      xoff_prev_q   <= '0;
-      busy_q        <= '0;
-      busy_prev_q   <= '0;
+      busy_q      <= '0;
+      busy_prev_q <= '0;
     end else begin
-      in_valid_q    <= {in1.valid, in0.valid};
-      in_queue_q    <= {queue_of(in1.owner), queue_of(in0.owner)};
-      in_bytes_q    <= {in1.bytes, in0.bytes};
-      in_outcome_q  <= {in1.outcome, in0.outcome};
-      in_exhaust_q  <= {in1.exhaust, in0.exhaust};
-      out_valid_q   <= {out1.valid, out0.valid};
-      out_prio_q    <= {out1.owner.prio, out0.owner.prio};
-      out_bytes_q   <= {out1.bytes, out0.bytes};
-      out_outcome_q <= {out1.outcome, out0.outcome};
-      moved_valid_q <= flush.moved_valid;
-      moved_queue_q <= flush.moved_queue;
-      moved_cells_q <= flush.moved_cells;
-      xoff_q        <= acct.xoff;
-      xoff_prev_q   <= xoff_q;
-      busy_q        <= flush.busy;
-      busy_prev_q   <= busy_q;
+      busy_q      <= flush.busy;
+      busy_prev_q <= busy_q;
     end
   end
 
   // Interrupts
   always_comb begin
-    int_events = '0;
-    for (int port = 0; port < NumPorts; port++) begin
-      int_events[IrqCut] |= in_valid_q[port] && in_outcome_q[port] == CellCut;
-      int_events[IrqDrop] |= in_valid_q[port] && in_outcome_q[port] == CellDropped;
-      int_events[IrqExhaust] |= in_exhaust_q[port];
-    end
+    int_events                = '0;
+    int_events[IrqCut]        = cut_event;
+    int_events[IrqDrop]       = dropped_event;
+    int_events[IrqExhaust]    = exhaust_event;
     int_events[IrqFlushDone0] = busy_prev_q[0] && !busy_q[0];
     int_events[IrqFlushDone1] = busy_prev_q[1] && !busy_q[1];
   end
@@ -609,20 +640,22 @@ module kor_tm_apb_regs #(
   kor_tm_apb_counters u_counters (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .in_valid              (in_valid_q),
-      .in_queue              (in_queue_q),
-      .in_bytes              (in_bytes_q),
-      .in_outcome            (in_outcome_q),
-      .in_exhaust            (in_exhaust_q),
-      .out_valid             (out_valid_q),
-      .out_prio              (out_prio_q),
-      .out_bytes             (out_bytes_q),
-      .out_outcome           (out_outcome_q),
-      .moved_valid           (moved_valid_q),
-      .moved_queue           (moved_queue_q),
-      .moved_cells           (moved_cells_q),
-      .xoff                  (xoff_q),
-      .xoff_rise             (xoff_q & ~xoff_prev_q),
+      .in_valid              ({in1.valid, in0.valid}),
+      .in_queue              ({queue_of(in1.owner), queue_of(in0.owner)}),
+      .in_bytes              ({in1.bytes, in0.bytes}),
+      .in_outcome            ({in1.outcome, in0.outcome}),
+      .in_exhaust            ({in1.exhaust, in0.exhaust}),
+      .out_valid             ({out1.valid, out0.valid}),
+      .out_prio              ({out1.owner.prio, out0.owner.prio}),
+      .out_bytes             ({out1.bytes, out0.bytes}),
+      .out_outcome           ({out1.outcome, out0.outcome}),
+      .moved_valid           (flush.moved_valid),
+      .moved_queue           (flush.moved_queue),
+      .moved_cells           (flush.moved_cells),
+      .xoff                  (acct.xoff),
+      .cut_event             (cut_event),
+      .dropped_event         (dropped_event),
+      .exhaust_event         (exhaust_event),
       .cut_cells_clear       (cut_cells_clear),
       .flushed_cells_clear   (flushed_cells_clear),
       .exhaust_events_clear  (exhaust_events_clear),

@@ -6,6 +6,7 @@ rtl/kor_tm_flush_if.sv
 rtl/kor_tm_queue_if.sv
 rtl/kor_tm_event_if.sv
 rtl/kor_sat_counter.sv
+rtl/kor_tm_event_counter.sv
 rtl/kor_tm_apb_counters.sv
 rtl/kor_tm_apb_regs.sv
 rtl/kor_tm_apb_checker.sv

@@ -141,10 +141,27 @@ module kor_tm_checker
   assert property (@(posedge clk) disable iff (!rst_n) read_valid |-> in_use[read_unit])
   else $error("read of free unit %0d", read_unit);
 
-  read_frees_and_looks_up :
-  assert property (@(posedge clk) disable iff (!rst_n) free_read_valid == read_valid &&
-      (!read_valid || (free_read_unit == read_unit && lookup_unit == read_unit)))
-  else $error("reader free or lookup is not the unit read");
+  // The reader looks a unit up in the cycle of its read and frees it in the next
+  logic  read_valid_q;
+  unit_t read_unit_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid_q <= 1'b0;
+    end else begin
+      read_valid_q <= read_valid;
+    end
+    read_unit_q <= read_unit;
+  end
+
+  read_looks_up :
+  assert property (@(posedge clk) disable iff (!rst_n) read_valid |-> lookup_unit == read_unit)
+  else $error("reader looked up unit %0d, not the unit read", lookup_unit);
+
+  read_frees_next :
+  assert property (@(posedge clk) disable iff (!rst_n) free_read_valid == read_valid_q &&
+      (!read_valid_q || free_read_unit == read_unit_q))
+  else $error("reader free is not the unit read in the cycle before");
 
   read_free_of_used :
   assert property (@(posedge clk) disable iff (!rst_n) free_read_valid |-> in_use[free_read_unit])

@@ -212,7 +212,16 @@ async def test_rate_both_ports(dut):
         sources = [FlowSource(env, tracker, port, flows, lengths_of(kind))
                    for port in range(2)]
         warm, window = window_of(kind)
-        await env.cycles(warm)
+
+        # With 65-byte cells the two ingress ports offer exactly the one unit per cycle that
+        # the reader takes, so no backlog builds on its own. We fill the queues behind
+        # stalled ports first, or a lull in one port's random share is measured as its rate.
+        for port in range(2):
+            env.stall(port)
+        await env.cycles(warm // 2)
+        for port in range(2):
+            env.stall(port, False)
+        await env.cycles(warm - warm // 2)
         meter = Meter(env)
         meter.begin()
         await env.cycles(window)

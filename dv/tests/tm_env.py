@@ -406,6 +406,11 @@ class TmEnv:
     def __init__(self, dut, seed: int = 1, pause_response: int | None = None):
         self.dut = dut
         self.log = logging.getLogger("cocotb.tm")
+        # SEED other than 1 varies the traffic as well as the start state, and seed 1 keeps
+        # the traffic each test was written with
+        variant = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+        if variant != 1:
+            seed = seed * 7919 + variant
         self.rng = random.Random(seed)
         if pause_response is None:
             pause_response = int(os.environ.get("TM_PAUSE_RESPONSE", "32"))
@@ -464,6 +469,10 @@ class TmEnv:
         self.dut.rst_n.value = 0
         await ClockCycles(self.dut.clk, reset_cycles)
         await FallingEdge(self.dut.clk)
+        # Under Verilator the first test begins before the harness has cleared its
+        # counters, so the hold baseline is taken again here, in reset
+        self.hold_base = [resolved(getattr(self.dut, f"s_in{port}_hold_cycles"))
+                          for port in range(PORTS)]
         self.edge = int(self.dut.cycle.value)
         self._task = cocotb.start_soon(self._run())
         self.dut.rst_n.value = 1
@@ -724,5 +733,9 @@ class TmEnv:
         self.board.model_errors = []
         errors = self.model.finish(read_reg)
         self.log.info("%d cells in, %d cells out", self.board.cells_in, self.board.cells_out)
+        # A test may build another environment on the same harness, so this one stops here
+        if self._task is not None:
+            self._task.cancel()
+            self._task = None
         self.check(errors)
         return values

@@ -24,17 +24,16 @@ module kor_tm_admit (
   localparam int unsigned SizeWidth = UnitCountWidth + 6;
   localparam logic [SizeWidth-1:0] BufferSize = SizeWidth'(BufferUnits);
 
-  typedef enum logic [1:0] {
-    PartNone     = 2'd0,
-    PartMin      = 2'd1,
-    PartShared   = 2'd2,
-    PartHeadroom = 2'd3
-  } part_e;
-
   typedef logic signed [2:0] step_t;
 
   function automatic step_t units_of(input logic [1:0] flags);
     return step_t'({1'b0, flags[1] & flags[0], flags[1] ^ flags[0]});
+  endfunction
+
+  // One unit in, up to two out: -2 to +1
+  function automatic step_t step_of(input logic gain, input logic loss_first,
+                                    input logic loss_second);
+    return units_of({1'b0, gain}) - units_of({loss_first, loss_second});
   endfunction
 
   // Interface signals by index
@@ -211,106 +210,100 @@ module kor_tm_admit (
     end
   end
 
-  // PG parts. A free takes headroom, then shared, then minimum, and the second free sees the
-  // first. The steps only need to know whether a part is empty or holds one unit, and the
-  // minimum compare after frees is made ahead for each number of units freed, so no adder
-  // sits in the chain before the final sums.
-  logic [NumFrees-1:0] free_hit[NumPgs];
+  // PG parts. The order of the steps only decides which part of a PG a unit comes from or
+  // goes to. A free takes headroom, then shared, then minimum, and the walker's free sees the
+  // reader's when both hit one PG, so the part of each free follows from whether the headroom
+  // and shared parts hold none, one or more units. The charge then sees the minimum compare
+  // for the number of units freed from the minimum, made ahead on the registered counts.
+  logic [NumPgs-1:0] read_hit;
+  logic [NumPgs-1:0] walk_hit;
   logic [NumPgs-1:0] charge_hit;
-  part_e free_part[NumPgs][NumFrees];
-  part_e charge_part[NumPgs];
+  logic [NumPgs-1:0] read_from_shared;
+  logic [NumPgs-1:0] read_from_headroom;
+  logic [NumPgs-1:0] walk_from_shared;
+  logic [NumPgs-1:0] walk_from_headroom;
+  logic [NumPgs-1:0] charge_to_shared;
+  logic [NumPgs-1:0] charge_to_headroom;
 
   always_comb begin
     for (int g = 0; g < NumPgs; g++) begin
-      logic headroom_empty;
-      logic shared_empty;
-      logic [1:0] min_freed;
-      logic min_room;
+      logic  headroom_one;
+      logic  headroom_two;
+      logic  shared_one;
+      logic  shared_two;
+      logic  read_from_min;
+      logic  walk_from_min;
+      logic  headroom_left;
+      logic  shared_left;
+      logic  min_room;
+      logic  charge_to_min;
       step_t min_step;
       step_t shared_step;
       step_t headroom_step;
       step_t used_step;
 
-      headroom_empty = pg_headroom[g] == '0;
-      shared_empty = pg_shared[g] == '0;
-      min_freed = '0;
-      min_step = '0;
-      shared_step = '0;
-      headroom_step = '0;
+      // Registered counts
+      headroom_one = pg_headroom[g] != '0;
+      headroom_two = pg_headroom[g][UnitCountWidth-1:1] != '0;
+      shared_one = pg_shared[g] != '0;
+      shared_two = pg_shared[g][UnitCountWidth-1:1] != '0;
 
-      // Frees
-      for (int f = 0; f < NumFrees; f++) begin
-        free_hit[g][f] = free_valid[f] && pg_of(free_owner[f]) == QueueWidth'(g);
-        if (!free_hit[g][f]) begin
-          free_part[g][f] = PartNone;
-        end else if (!headroom_empty) begin
-          free_part[g][f] = PartHeadroom;
-          headroom_step   = headroom_step - step_t'(1);
-          headroom_empty  = pg_headroom[g] == unit_count_t'(1);
-        end else if (!shared_empty) begin
-          free_part[g][f] = PartShared;
-          shared_step     = shared_step - step_t'(1);
-          shared_empty    = pg_shared[g] == unit_count_t'(1);
-        end else begin
-          free_part[g][f] = PartMin;
-          min_step        = min_step - step_t'(1);
-          min_freed       = min_freed + 2'd1;
-        end
-      end
+      // Reader's free
+      read_hit[g] = free_valid[FreeRead] && pg_of(free_owner[FreeRead]) == QueueWidth'(g);
+      read_from_headroom[g] = read_hit[g] && headroom_one;
+      read_from_shared[g] = read_hit[g] && !headroom_one && shared_one;
+      read_from_min = read_hit[g] && !headroom_one && !shared_one;
 
-      // Charge
+      // Walker's free, after the reader's
+      walk_hit[g] = free_valid[FreeWalk] && pg_of(free_owner[FreeWalk]) == QueueWidth'(g);
+      headroom_left = read_hit[g] ? headroom_two : headroom_one;
+      shared_left = (read_hit[g] && !headroom_one) ? shared_two : shared_one;
+      walk_from_headroom[g] = walk_hit[g] && headroom_left;
+      walk_from_shared[g] = walk_hit[g] && !headroom_left && shared_left;
+      walk_from_min = walk_hit[g] && !headroom_left && !shared_left;
+
+      // Charge, after both frees
       charge_hit[g] = charge[g/NumPrios] && charge_owner[g/NumPrios].prio == prio_t'(g % NumPrios);
-      case (min_freed)
-        2'd0: min_room = min_open[g];
-        2'd1: min_room = min_open_after_one[g];
-        default: min_room = min_open_after_two[g];
+      case ({
+        read_from_min, walk_from_min
+      })
+        2'b00:   min_room = min_open[g];
+        2'b11:   min_room = min_open_after_two[g];
+        default: min_room = min_open_after_one[g];
       endcase
-      if (!charge_hit[g]) begin
-        charge_part[g] = PartNone;
-      end else if (min_room) begin
-        charge_part[g] = PartMin;
-        min_step = min_step + step_t'(1);
-      end else if (lossless[g] && xoff[g]) begin
-        charge_part[g] = PartHeadroom;
-        headroom_step  = headroom_step + step_t'(1);
-      end else begin
-        charge_part[g] = PartShared;
-        shared_step = shared_step + step_t'(1);
-      end
+      charge_to_min = charge_hit[g] && min_room;
+      charge_to_headroom[g] = charge_hit[g] && !min_room && lossless[g] && xoff[g];
+      charge_to_shared[g] = charge_hit[g] && !min_room && !(lossless[g] && xoff[g]);
 
+      // One small step per counter
+      min_step = step_of(charge_to_min, read_from_min, walk_from_min);
+      shared_step = step_of(charge_to_shared[g], read_from_shared[g], walk_from_shared[g]);
+      headroom_step = step_of(charge_to_headroom[g], read_from_headroom[g], walk_from_headroom[g]);
+      used_step = step_of(charge_hit[g], read_hit[g], walk_hit[g]);
       pg_min_used_next[g] = pg_min_used[g] + unit_count_t'(min_step);
       pg_shared_next[g] = pg_shared[g] + unit_count_t'(shared_step);
       pg_headroom_next[g] = pg_headroom[g] + unit_count_t'(headroom_step);
-      used_step = units_of({1'b0, charge_hit[g]}) - units_of(free_hit[g]);
       pg_used_next[g] = pg_used[g] + unit_count_t'(used_step);
     end
   end
 
-  // Pools take the sum of the four steps
-  logic [NumFrees-1:0] free_shared_step;
-  logic [NumFrees-1:0] free_headroom_step;
-  logic [NumPorts-1:0] charge_shared_step;
-  logic [NumPorts-1:0] charge_headroom_step;
-  step_t shared_step;
-  step_t headroom_step;
+  // Pools. At most one PG is hit by each free and each port's charge, so the steps of the four
+  // are ORs over the PGs.
+  logic [NumPorts-1:0] port_to_shared;
+  logic [NumPorts-1:0] port_to_headroom;
+  step_t pool_shared_step;
+  step_t pool_headroom_step;
 
   always_comb begin
-    free_shared_step = '0;
-    free_headroom_step = '0;
-    charge_shared_step = '0;
-    charge_headroom_step = '0;
-    for (int g = 0; g < NumPgs; g++) begin
-      for (int f = 0; f < NumFrees; f++) begin
-        free_shared_step[f] |= free_part[g][f] == PartShared;
-        free_headroom_step[f] |= free_part[g][f] == PartHeadroom;
-      end
-      charge_shared_step[g/NumPrios] |= charge_part[g] == PartShared;
-      charge_headroom_step[g/NumPrios] |= charge_part[g] == PartHeadroom;
+    for (int p = 0; p < NumPorts; p++) begin
+      port_to_shared[p]   = |charge_to_shared[p*NumPrios+:NumPrios];
+      port_to_headroom[p] = |charge_to_headroom[p*NumPrios+:NumPrios];
     end
-    shared_step = units_of(charge_shared_step) - units_of(free_shared_step);
-    headroom_step = units_of(charge_headroom_step) - units_of(free_headroom_step);
-    shared_used_next = shared_used + unit_count_t'(shared_step);
-    headroom_used_next = headroom_used + unit_count_t'(headroom_step);
+    pool_shared_step = units_of(port_to_shared) - units_of({|walk_from_shared, |read_from_shared});
+    pool_headroom_step = units_of(port_to_headroom) -
+        units_of({|walk_from_headroom, |read_from_headroom});
+    shared_used_next = shared_used + unit_count_t'(pool_shared_step);
+    headroom_used_next = headroom_used + unit_count_t'(pool_headroom_step);
   end
 
   // Queues see the four steps in any order

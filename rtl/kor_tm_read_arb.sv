@@ -1,8 +1,8 @@
 // Read arbiter: the one buffer read of a cycle, shared round robin by the two egress ports.
 // Each port either follows its cell in progress, one unit per read through the link of the
 // unit just read, or starts the head cell of its scheduler's choice. The read address is
-// registered, and in the cycle of the read we look up the unit's record, free the unit, charge
-// its bytes to the scheduler and learn the next unit of the cell.
+// registered, and in the cycle of the read we look up the unit's record, charge its bytes to
+// the scheduler and learn the next unit of the cell. The unit is freed in the next cycle.
 
 module kor_tm_read_arb (
     input logic                   clk,
@@ -31,6 +31,8 @@ module kor_tm_read_arb (
   logic                      return_port;
   unit_meta_t                return_meta;
   prio_t                     return_prio;
+  unit_t                     return_unit;
+  owner_t                    return_owner;
 
   // Cursors of the cells in progress
   logic       [NumPorts-1:0] cursor_valid;
@@ -92,9 +94,11 @@ module kor_tm_read_arb (
   assign read.unit = read_unit;
   assign lookup.unit = read_unit;
 
-  assign free_read.valid = read_valid;
-  assign free_read.unit = read_unit;
-  assign free_read.owner = lookup.owner;
+  // The free leaves from registers, so the 1,024-way owner lookup ends at a flop instead of
+  // running on into the admission counters and the free bitmaps.
+  assign free_read.valid = return_valid;
+  assign free_read.unit = return_unit;
+  assign free_read.owner = return_owner;
 
   assign sched0.charge = read_valid && !read_port;
   assign sched0.charge_fill = read_meta.fill;
@@ -127,6 +131,8 @@ module kor_tm_read_arb (
       return_port  <= 1'b0;
       return_meta  <= '0;
       return_prio  <= '0;
+      return_unit  <= '0;
+      return_owner <= '0;
       last_port    <= 1'b1;
       for (int p = 0; p < NumPorts; p++) begin
         cursor_valid[p] <= 1'b0;
@@ -140,6 +146,8 @@ module kor_tm_read_arb (
       return_port  <= read_port;
       return_meta  <= read_meta;
       return_prio  <= read_prio;
+      return_unit  <= read_unit;
+      return_owner <= lookup.owner;
 
       if (granted) begin
         last_port <= grant_port;

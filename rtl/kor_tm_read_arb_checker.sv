@@ -63,10 +63,13 @@ module kor_tm_read_arb_checker
   assert property (@(posedge clk) disable iff (!rst_n) read_valid == $past(grant != '0))
   else $error("buffer read without a grant, or a grant without a read");
 
-  free_is_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      free_valid == read_valid && (!read_valid || free_unit == read_unit))
-  else $error("reader freed a unit other than the one read");
+  free_follows_read :
+  assert property (@(posedge clk) disable iff (!rst_n) free_valid == $past(
+      read_valid
+  ) && (!free_valid || free_unit == $past(
+      read_unit
+  )))
+  else $error("reader free is not the unit read in the cycle before");
 
   // Cell starts
   start_is_port_start :

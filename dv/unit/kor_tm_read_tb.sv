@@ -168,14 +168,25 @@ module kor_tm_read_tb;
     end
   end
 
-  // Behavioural buffer and free check. Units freed in a cycle are reused from the next one.
+  // Behavioural buffer and free check. A unit read in one cycle is freed in the next, and
+  // units freed in a cycle are reused from the next one.
   int freed_units = 0;
+  bit read_before = 1'b0;
+  unit_t read_unit_before;
 
   always @(posedge clk) begin
     unit_t unit;
     while (released.size() != 0) begin
       free_pool.push_back(released.pop_front());
     end
+    if (rst_n && (free_if.valid != read_before ||
+                  (free_if.valid && free_if.unit != read_unit_before))) begin
+      $error("free %b of unit %0d, expected %b of unit %0d", free_if.valid, free_if.unit,
+             read_before, read_unit_before);
+      errors++;
+    end
+    read_before = rst_n && read_if.valid;
+    read_unit_before = read_if.unit;
     read_if.data <= 'x;
     if (rst_n && read_if.valid) begin
       if (!unit_busy[read_if.unit]) begin

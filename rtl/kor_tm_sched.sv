@@ -1,8 +1,9 @@
 // Egress scheduler of one port. Every cycle we pick the queue whose head cell the port starts
 // next and register the pick, so the read arbiter finds a choice waiting whenever a cell ends.
 // Strict queues go first, highest priority first, and the others share by byte-granular
-// deficit round robin, charged unit by unit as the arbiter reads them. The pick already sees
-// this cycle's start and charge, so it never names a queue whose only cell was just started.
+// deficit round robin, charged unit by unit as the arbiter reads them. We hold each deficit
+// negated, as a debt, and work out the debt after every possible round ahead of the choice,
+// so a round only steers the debt register's input.
 
 module kor_tm_sched #(
     parameter bit Port = 1'b0
@@ -22,12 +23,14 @@ module kor_tm_sched #(
   localparam int unsigned MaxShift = 8;
   localparam int unsigned NumShifts = MaxShift + 1;
 
-  // A charge is at most one unit, 128 bytes, so a deficit of 256 or more stays positive after
-  // it, and below that the low byte decides.
-  localparam int unsigned SpanWidth = 8;
-  localparam deficit_t Span = deficit_t'(1) << SpanWidth;
+  // A charge is at most one unit, 128 bytes, so it only meets the low byte of a debt and a
+  // carry into the rest
+  localparam int unsigned LowWidth = 8;
+  localparam int unsigned HighWidth = DeficitWidth - LowWidth;
 
-  typedef logic [SpanWidth-1:0] span_t;
+  typedef logic [LowWidth-1:0] low_t;
+  typedef logic [LowWidth:0] low_sum_t;
+  typedef logic [HighWidth-1:0] high_t;
 
   function automatic prio_t rotate_pick(input logic [NumPrios-1:0] candidates,
                                         input logic [NumPrios-1:0] after_turn);
@@ -50,28 +53,20 @@ module kor_tm_sched #(
     return pick;
   endfunction
 
-  // Whether value + w * 2^shift >= 0. For a negative value, -value <= w * 2^shift holds exactly
-  // when ~value >> shift < w, so a shift and an 8-bit compare replace the sum.
-  function automatic logic reaches_zero(input deficit_t value, input weight_t weight,
+  // Whether value < weight * 2^shift. That holds exactly when value >>> shift < weight, so a
+  // shift and an 8-bit compare replace the difference.
+  function automatic logic below_quanta(input deficit_t value, input weight_t weight,
                                         input int unsigned shift);
-    logic [DeficitWidth-1:0] whole;
-    whole = ~value >> shift;
-    return !value[DeficitWidth-1] ||
-        (whole[DeficitWidth-1:WeightWidth] == '0 && whole[WeightWidth-1:0] < weight);
-  endfunction
-
-  // Whether low > fill + 1 for a charged queue, or low > 0 otherwise. low - 1 comes from
-  // registers, so the fill goes straight into the compare.
-  function automatic logic outlasts(input span_t low, input logic charged, input fill_t fill);
-    span_t low_less_one;
-    low_less_one = low - span_t'(1);
-    return low != '0 && (!charged || low_less_one > span_t'(fill));
+    deficit_t scaled;
+    scaled = value >>> shift;
+    return scaled[DeficitWidth-1] ||
+        (scaled[DeficitWidth-1:WeightWidth] == '0 && scaled[WeightWidth-1:0] < weight);
   endfunction
 
   logic     [ NumPrios-1:0] pause_held;
-  deficit_t                 deficit           [ NumPrios];
-  deficit_t                 excess            [ NumPrios];
-  deficit_t                 bonus             [ NumPrios];
+  deficit_t                 debt              [ NumPrios];
+  weight_t                  weight            [ NumPrios];
+  weight_t                  weight_less_one   [ NumPrios];
   prio_t                    turn;
   logic                     choice_valid;
   prio_t                    choice_prio;
@@ -80,16 +75,19 @@ module kor_tm_sched #(
 
   logic                     port_open;
   logic     [ NumPrios-1:0] strict;
-  weight_t                  weight            [ NumPrios];
-  deficit_t                 quantum           [ NumPrios];
   logic     [ NumPrios-1:0] started;
   logic     [ NumPrios-1:0] eligible;
   logic     [ NumPrios-1:0] eligible_next;
   logic     [ NumPrios-1:0] being_read;
   logic     [ NumPrios-1:0] charged;
-  deficit_t                 charge            [ NumPrios];
-  deficit_t                 balance           [ NumPrios];
-  deficit_t                 balance_excess    [ NumPrios];
+  high_t                    debt_high         [ NumPrios];
+  low_t                     debt_low          [ NumPrios];
+  low_sum_t                 low_sum           [ NumPrios];
+  logic     [ NumPrios-1:0] carry;
+  low_t                     low_owed          [ NumPrios];
+  high_t                    high_owed         [ NumPrios];
+  deficit_t                 owed              [ NumPrios];
+  deficit_t                 rounded           [NumShifts] [NumPrios];
   logic     [ NumPrios-1:0] positive;
   logic     [ NumPrios-1:0] topped_positive   [NumShifts];
 
@@ -99,6 +97,7 @@ module kor_tm_sched #(
   prio_t                    strict_pick;
   logic                     keep_turn;
   logic     [ NumPrios-1:0] pass_ready;
+  logic                     pass_any;
   logic                     new_round;
   logic     [ NumPrios-1:0] round_candidates  [NumShifts];
   logic     [NumShifts-1:0] round_any;
@@ -106,17 +105,16 @@ module kor_tm_sched #(
   prio_t                    round_picks       [NumShifts];
   logic     [ NumPrios-1:0] after_turn;
   prio_t                    pass_pick;
-  prio_t                    round_pick;
   logic                     candidate_found;
   prio_t                    candidate_pick;
 
   logic                     choice_valid_next;
   prio_t                    choice_prio_next;
   prio_t                    turn_next;
-  deficit_t                 deficit_next      [ NumPrios];
-  deficit_t                 excess_next       [ NumPrios];
-  deficit_t                 round_quanta      [ NumPrios];
-  deficit_t                 bonus_next        [ NumPrios];
+  logic     [ NumPrios-1:0] topped_up;
+  logic     [ NumPrios-1:0] cleared;
+  logic     [NumShifts-1:0] topped_by         [ NumPrios];
+  deficit_t                 debt_next         [ NumPrios];
 
   // Eligibility, now and after this cycle's start
   assign port_open = cfg.port_enable[Port] && !flush.busy[Port];
@@ -131,26 +129,55 @@ module kor_tm_sched #(
     end
   end
 
-  // A queue's deficit is held as deficit + bonus, where the bonus is a new round's quanta,
-  // added in the cycle after the round, so no adder follows the choice of k. We also keep the
-  // deficit less 256 (excess). The charge then only meets the low byte, and the round search
-  // compares shifted sums with the weights, so one adder on registers stands in front of the
-  // pick. A quantum q leaves d - charge + q positive when d + q is at least 256, never when
-  // d + q is below 0, and in between the low byte decides.
+  // Debt after this cycle's charge of fill + 1 bytes. The high part picks between itself and
+  // itself plus one, so no carry chain runs behind the low byte.
   always_comb begin
     for (int j = 0; j < NumPrios; j++) begin
-      balance[j] = deficit[j] + bonus[j];
-      balance_excess[j] = excess[j] + bonus[j];
+      debt_high[j] = debt[j][DeficitWidth-1:LowWidth];
+      debt_low[j] = debt[j][LowWidth-1:0];
       charged[j] = sched.charge && reading_prio == prio_t'(j);
-      positive[j] = !balance_excess[j][DeficitWidth-1] ||
-          (!balance[j][DeficitWidth-1] &&
-           outlasts(balance[j][SpanWidth-1:0], charged[j], sched.charge_fill));
+      low_sum[j] = low_sum_t'(debt_low[j]) + low_sum_t'(sched.charge_fill) + low_sum_t'(1);
+      carry[j] = charged[j] && low_sum[j][LowWidth];
+      low_owed[j] = charged[j] ? low_sum[j][LowWidth-1:0] : debt_low[j];
+      high_owed[j] = carry[j] ? debt_high[j] + high_t'(1) : debt_high[j];
+      owed[j] = {high_owed[j], low_owed[j]};
+    end
+  end
+
+  // A deficit is positive when the owed debt is below 0, and 2^k quanta make it positive when
+  // the owed debt is below them. We test the high part of the debt register against each
+  // bound and let the carry only pick a result, which keeps the increment out of the compares.
+  // For k of 0 and 1 the bound is not a whole number of high steps, so the top bits of the
+  // low sum break the tie.
+  always_comb begin
+    for (int j = 0; j < NumPrios; j++) begin
+      positive[j] = debt_high[j][HighWidth-1] && !(carry[j] && debt_high[j] == '1);
+      for (int k = 0; k < 2; k++) begin
+        high_t bound;
+        high_t bound_less_one;
+        logic below;
+        logic at;
+        logic at_less_one;
+        weight_t tie_limit;
+        logic tie_below;
+        bound = high_t'(weight[j]) >> (2 - k);
+        bound_less_one = bound - high_t'(1);
+        below = $signed(debt_high[j]) < $signed(bound);
+        at = debt_high[j] == bound;
+        at_less_one = debt_high[j] == bound_less_one;
+        tie_limit = weight[j] & ((weight_t'(1) << (2 - k)) - weight_t'(1));
+        tie_below = (low_owed[j] >> (QuantumShift + k)) < tie_limit;
+        topped_positive[k][j] = carry[j] ? (below && !at_less_one) || (at_less_one && tie_below) :
+            below || (at && tie_below);
+      end
+      for (int k = 2; k < NumShifts; k++) begin
+        high_t brink;
+        brink = (high_t'(weight_less_one[j]) << (k - 2)) | ((high_t'(1) << (k - 2)) - high_t'(1));
+        topped_positive[k][j] = below_quanta(debt[j], weight[j], QuantumShift + k) &&
+            !(carry[j] && debt_high[j] == brink);
+      end
       for (int k = 0; k < NumShifts; k++) begin
-        span_t low_sum;
-        low_sum = balance[j][SpanWidth-1:0] + span_t'(quantum[j] << k);
-        topped_positive[k][j] = reaches_zero(balance_excess[j], weight[j], k + QuantumShift) ||
-            (reaches_zero(balance[j], weight[j], k + QuantumShift) &&
-             outlasts(low_sum, charged[j], sched.charge_fill));
+        rounded[k][j] = owed[j] - (deficit_t'(weight[j]) << (QuantumShift + k));
       end
     end
   end
@@ -172,7 +199,8 @@ module kor_tm_sched #(
   // Round robin turn
   assign keep_turn  = round_ready[turn] && positive[turn];
   assign pass_ready = round_ready & positive;
-  assign new_round  = !keep_turn && pass_ready == '0 && round_ready != '0;
+  assign pass_any   = pass_ready != '0;
+  assign new_round  = !keep_turn && !pass_any && round_ready != '0;
 
   // The turn passes in rising priority order from the holder, wrapping. The queues above the
   // holder are searched first, then all of them, which reaches the holder last.
@@ -186,7 +214,7 @@ module kor_tm_sched #(
 
   // A new round adds 2^k quanta with the smallest k that makes some eligible deficit positive.
   // When even k = 8 leaves them all spent we add that much anyway and try again next cycle.
-  // A larger k never turns a queue back, so round_any rises with k and its first one is k.
+  // A larger k never turns a queue back, so round_any rises with k and round_shift is one-hot.
   always_comb begin
     for (int k = 0; k < NumShifts; k++) begin
       round_candidates[k] = round_ready & topped_positive[k];
@@ -198,16 +226,24 @@ module kor_tm_sched #(
       round_shift[k] = round_any[k] && !round_any[k-1];
     end
     round_shift[MaxShift] = !round_any[MaxShift-1];
-    round_pick = '0;
-    for (int k = 0; k < NumShifts; k++) begin
-      if (round_shift[k]) begin
-        round_pick = round_picks[k];
+  end
+
+  // A positive deficit is also positive after any round, so passing the turn is the level below
+  // k = 0. The pick goes down the levels in order rather than through round_shift, which also
+  // steers every debt register and is slow under that load.
+  always_comb begin
+    candidate_pick = round_picks[MaxShift];
+    for (int k = MaxShift - 1; k >= 0; k--) begin
+      if (round_any[k]) begin
+        candidate_pick = round_picks[k];
       end
+    end
+    if (pass_any) begin
+      candidate_pick = pass_pick;
     end
   end
 
-  assign candidate_found = new_round ? round_any != '0 : pass_ready != '0;
-  assign candidate_pick  = new_round ? round_pick : pass_pick;
+  assign candidate_found = round_any[MaxShift];
 
   // Next choice
   always_comb begin
@@ -227,35 +263,26 @@ module kor_tm_sched #(
     end
   end
 
-  // Deficit update. A charge of fill + 1 bytes is added as ~fill. Strict queues hold none.
+  // Debt update. Strict queues hold none. Each queue decodes its own select per k, so no single
+  // select net reaches every debt bit.
   always_comb begin
     for (int j = 0; j < NumPrios; j++) begin
-      charge[j] = charged[j] ? ~deficit_t'(sched.charge_fill) : '0;
-      deficit_next[j] = balance[j] + charge[j];
-      excess_next[j] = balance_excess[j] + charge[j];
-      round_quanta[j] = '0;
+      topped_up[j] = !strict_any && new_round && round_ready[j];
+      cleared[j]   = strict[j] || (!eligible[j] && !being_read[j]);
+      debt_next[j] = owed[j] & {DeficitWidth{!topped_up[j] && !cleared[j]}};
       for (int k = 0; k < NumShifts; k++) begin
-        if (round_shift[k]) begin
-          round_quanta[j] = quantum[j] << k;
-        end
-      end
-      bonus_next[j] = (!strict_any && new_round && round_ready[j]) ? round_quanta[j] : '0;
-      if (strict[j] || (!eligible[j] && !being_read[j])) begin
-        deficit_next[j] = '0;
-        excess_next[j]  = -Span;
-        bonus_next[j]   = '0;
+        topped_by[j][k] = topped_up[j] && round_shift[k] && !cleared[j];
+        debt_next[j] = debt_next[j] | (rounded[k][j] & {DeficitWidth{topped_by[j][k]}});
       end
     end
   end
 
-  // Weights and quanta are registered to keep the weight decode off the round path. A weight
-  // acts at the next round anyway.
+  // Weights are registered to keep the weight decode off the round path. A weight acts at the
+  // next round anyway.
   always_ff @(posedge clk) begin
     for (int j = 0; j < NumPrios; j++) begin
       weight[j] <= (cfg.queue[Base+j].weight == '0) ? weight_t'(1) : cfg.queue[Base+j].weight;
-      quantum[j] <= deficit_t'({
-        (cfg.queue[Base+j].weight == '0) ? weight_t'(1) : cfg.queue[Base+j].weight, QuantumShift'(0)
-      });
+      weight_less_one[j] <= (cfg.queue[Base+j].weight == '0) ? '0 : cfg.queue[Base+j].weight - 1'b1;
     end
   end
 
@@ -272,18 +299,14 @@ module kor_tm_sched #(
       reading      <= 1'b0;
       reading_prio <= '0;
       for (int j = 0; j < NumPrios; j++) begin
-        deficit[j] <= '0;
-        excess[j]  <= -Span;
-        bonus[j]   <= '0;
+        debt[j] <= '0;
       end
     end else begin
       turn         <= turn_next;
       choice_valid <= choice_valid_next;
       choice_prio  <= choice_prio_next;
       for (int j = 0; j < NumPrios; j++) begin
-        deficit[j] <= deficit_next[j];
-        excess[j]  <= excess_next[j];
-        bonus[j]   <= bonus_next[j];
+        debt[j] <= debt_next[j];
       end
       if (sched.start) begin
         reading      <= 1'b1;

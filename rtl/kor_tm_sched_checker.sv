@@ -1,4 +1,4 @@
-// Assertions on an egress scheduler: eligible choices, strict order and deficit range
+// Assertions on an egress scheduler: eligible choices, strict order and debt range
 
 module kor_tm_sched_checker
   import kor_tm_pkg::*;
@@ -18,13 +18,14 @@ module kor_tm_sched_checker
     input prio_t                   choice_prio,
     input logic                    charge,
     input logic                    reading,
-    input deficit_t                deficit     [NumPrios]
+    input deficit_t                debt        [NumPrios]
 );
 
-  // Deficits stay between two maximum cells below zero and 2^8 quanta of the largest weight
+  // Debts, the negated deficits, stay between 2^8 quanta of the largest weight below zero and
+  // two maximum cells
   localparam int MaxCellBytes = 16384 + BeatBytes;
-  localparam deficit_t DeficitFloor = deficit_t'(-2 * MaxCellBytes);
-  localparam deficit_t DeficitCeiling = deficit_t'(255 * 64 * 256);
+  localparam deficit_t DebtFloor = deficit_t'(-255 * 64 * 256);
+  localparam deficit_t DebtCeiling = deficit_t'(2 * MaxCellBytes);
 
   logic  [NumPrios-1:0] pause_once;
   logic  [NumPrios-1:0] pause_twice;
@@ -90,16 +91,16 @@ module kor_tm_sched_checker
   assert property (@(posedge clk) disable iff (!rst_n) charge |-> reading)
   else $error("port %0d charged a unit with no cell in progress", Port);
 
-  // Deficits
-  for (genvar j = 0; j < NumPrios; j++) begin : g_deficit
-    deficit_in_range :
+  // Debts
+  for (genvar j = 0; j < NumPrios; j++) begin : g_debt
+    debt_in_range :
     assert property (@(posedge clk) disable iff (!rst_n)
-        deficit[j] >= DeficitFloor && deficit[j] <= DeficitCeiling)
-    else $error("port %0d queue %0d deficit %0d out of range", Port, j, deficit[j]);
+        debt[j] >= DebtFloor && debt[j] <= DebtCeiling)
+    else $error("port %0d queue %0d debt %0d out of range", Port, j, debt[j]);
 
     strict_holds_none :
-    assert property (@(posedge clk) disable iff (!rst_n) $past(strict[j]) |-> deficit[j] == '0)
-    else $error("port %0d strict queue %0d holds a deficit", Port, j);
+    assert property (@(posedge clk) disable iff (!rst_n) $past(strict[j]) |-> debt[j] == '0)
+    else $error("port %0d strict queue %0d holds a debt", Port, j);
   end
 
   cp_strict_pick :
@@ -126,5 +127,5 @@ bind kor_tm_sched kor_tm_sched_checker #(
     .choice_prio (sched.choice_prio),
     .charge      (sched.charge),
     .reading     (reading),
-    .deficit     (balance)
+    .debt        (debt)
 );

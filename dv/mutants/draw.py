@@ -43,6 +43,18 @@ RUN_BY_FILE = {
     "kor_link_ctrl.sv": "bringup",
     "kor_apb_regs.sv": "regcollide",
     "kor_d2d_adapter.sv": "traffic",
+    "kor_tm_ingress.sv": "tm_traffic",
+    "kor_tm_admit.sv": "tm_review3",
+    "kor_tm_buf_mgr.sv": "tm_traffic",
+    "kor_tm_buffer.sv": "tm_traffic",
+    "kor_tm_qmgr.sv": "tm_review4",
+    "kor_tm_sched.sv": "tm_backlog",
+    "kor_tm_read_arb.sv": "tm_traffic",
+    "kor_tm_egress.sv": "tm_traffic",
+    "kor_tm_apb_counters.sv": "tm_regs",
+    "kor_tm_event_counter.sv": "tm_regs",
+    "kor_tm_apb_regs.sv": "tm_regs",
+    "kor_tm.sv": "tm_traffic",
 }
 
 UNIT_BY_FILE = {
@@ -64,9 +76,28 @@ UNIT_BY_FILE = {
     "kor_rx_train.sv": "control",
     "kor_sideband.sv": "control",
     "kor_link_ctrl.sv": "control",
+    "kor_tm_ingress.sv": "tm_write",
+    "kor_tm_buf_mgr.sv": "tm_write",
+    "kor_tm_buffer.sv": "tm_write",
+    "kor_tm_admit.sv": "tm_admit",
+    "kor_tm_qmgr.sv": "tm_queues",
+    "kor_tm_sched.sv": "tm_read",
+    "kor_tm_read_arb.sv": "tm_read",
+    "kor_tm_egress.sv": "tm_read",
+    "kor_tm_apb_counters.sv": "tm_registers",
+    "kor_tm_event_counter.sv": "tm_registers",
+    "kor_tm_apb_regs.sv": "tm_registers",
+    "kor_tm.sv": "tm_top",
 }
 
-SKIPPED_FILES = re.compile(r"kor_pkg\.sv|_if\.sv|_checker\.sv|kor_ram_1rw\.sv|kor_ram_1r1w\.sv")
+# Each block's files. The first table was drawn from the adapter, before the traffic manager
+# existed, and a draw with --block names the block its lines come from.
+BLOCK_FILES = {
+    "adapter": re.compile(r"^kor_(?!tm)"),
+    "tm": re.compile(r"^kor_tm"),
+}
+
+SKIPPED_FILES = re.compile(r"kor_pkg\.sv|kor_tm_pkg\.sv|_if\.sv|_checker\.sv|kor_ram_1rw\.sv|kor_ram_1r1w\.sv")
 DECLARATION = re.compile(
     r"^(localparam|parameter|typedef|logic|wire|reg|bit|int|genvar|import|module|endmodule|"
     r"function|endfunction|task|endtask|always_ff|always_comb|always|initial|generate|"
@@ -221,10 +252,10 @@ def faults(text, kind):
     return found
 
 
-def candidates():
+def candidates(block):
     pool = []
     for path in sorted((ROOT / "rtl").glob("kor_*.sv")):
-        if SKIPPED_FILES.search(path.name):
+        if SKIPPED_FILES.search(path.name) or not BLOCK_FILES[block].search(path.name):
             continue
         in_body = False
         for number, raw in enumerate(path.read_text().splitlines(), start=1):
@@ -271,6 +302,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--control", type=int, help="control lines to add (15 on a new table)")
     parser.add_argument("--data", type=int, help="data-path lines to add (15 on a new table)")
+    parser.add_argument("--block", choices=sorted(BLOCK_FILES), default="adapter",
+                        help="block whose lines are drawn")
     args = parser.parse_args()
 
     rows = read_table()
@@ -282,7 +315,7 @@ def main():
     next_id = max((int(row["id"]) for row in rows), default=0) + 1
     with tempfile.TemporaryDirectory() as folder:
         source = random_source(folder)
-        pool = candidates()
+        pool = candidates(args.block)
         for kind, wanted in (("control", args.control), ("data", args.data)):
             group = [entry for entry in pool if entry[2] == kind]
             for name, number, _, old in shuffled(group, source):

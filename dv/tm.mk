@@ -10,12 +10,14 @@ TM_TOP := kor_tm_tb_top
 # environment. The longest runs come first so that they start first under make -j.
 TM_RUNS := tm_fair tm_lossless tm_pair tm_traffic tm_review2 tm_review4 tm_rate tm_threshold \
 	tm_isolation tm_latency tm_exhaust tm_lossyfill tm_backlog tm_review3 tm_review7 \
-	tm_review9 tm_extra tm_enable tm_config tm_cut tm_reset tm_regs
+	tm_review9 tm_extra tm_weight0 tm_enable tm_config tm_cut tm_reset tm_regs
 
 tm_rate_MODULE := test_tm_targets
 tm_rate_FILTER := test_rate
 tm_fair_MODULE := test_tm_targets
-tm_fair_FILTER := test_fair
+tm_fair_FILTER := test_fair_[0-9s]
+tm_weight0_MODULE := test_tm_targets
+tm_weight0_FILTER := test_fair_weight_zero
 tm_latency_MODULE := test_tm_targets
 tm_latency_FILTER := test_latency
 tm_lossless_MODULE := test_tm_targets

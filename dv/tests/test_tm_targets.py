@@ -250,7 +250,8 @@ FAIR_WARM_CELLS = 300
 STRICT_RATE = 0.2
 
 
-async def fairness_case(dut, seed: int, weights: dict, strict=None, kind=64) -> None:
+async def fairness_case(dut, seed: int, weights: dict, strict=None, kind=64,
+                        cells: int = FAIR_CELLS) -> None:
     """All DRR queues of egress 0 backlogged from both ingress ports, and their byte shares
     over 10,000 consecutive cells at the egress. weights maps a priority to its weight. A
     strict priority, if given, is offered 20% of the link from ingress 0. kind is 64 for
@@ -283,21 +284,23 @@ async def fairness_case(dut, seed: int, weights: dict, strict=None, kind=64) -> 
 
     out = tracker.out_cells[0]
     start = env.now()
-    while len(out) < FAIR_WARM_CELLS + FAIR_CELLS:
-        assert env.now() - start < 40 * (FAIR_WARM_CELLS + FAIR_CELLS), \
+    while len(out) < FAIR_WARM_CELLS + cells:
+        assert env.now() - start < 40 * (FAIR_WARM_CELLS + cells), \
             f"only {len(out)} cells out at egress 0"
         await env.cycles(256)
     for source in sources:
         source.run = False
-    window = out[FAIR_WARM_CELLS:FAIR_WARM_CELLS + FAIR_CELLS]
+    window = out[FAIR_WARM_CELLS:FAIR_WARM_CELLS + cells]
     cycles = window[-1][2] - window[0][2]
     bytes_by_prio = {prio: 0 for prio in used}
     for prio, size, _ in window:
         bytes_by_prio[prio] = bytes_by_prio.get(prio, 0) + size
     drr_bytes = sum(bytes_by_prio[prio] for prio in prios)
-    total_weight = sum(weights.values())
+    # A weight of 0 is taken as 1
+    used_weights = {prio: max(weights[prio], 1) for prio in prios}
+    total_weight = sum(used_weights.values())
     shares = {prio: bytes_by_prio[prio] / drr_bytes for prio in prios}
-    targets = {prio: weights[prio] / total_weight for prio in prios}
+    targets = {prio: used_weights[prio] / total_weight for prio in prios}
     errors = {prio: shares[prio] / targets[prio] - 1 for prio in prios}
     worst = max(abs(error) for error in errors.values())
     passed = worst <= 0.02
@@ -355,6 +358,12 @@ async def test_fair_strict_short(dut):
 @cocotb.test()
 async def test_fair_strict_random(dut):
     await fairness_case(dut, 1508, {0: 2, 1: 3, 3: 5}, strict=7, kind="mixed")
+
+
+@cocotb.test()
+async def test_fair_weight_zero(dut):
+    """A weight written as 0 is taken as 1, so weights 0 and 2 share one to two."""
+    await fairness_case(dut, 1509, {3: 0, 4: 2}, cells=3000)
 
 
 # Latency

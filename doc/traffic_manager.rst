@@ -215,7 +215,8 @@ Each cycle it gives each requesting port a unit in a different bank, never in th
 that the reader uses in that cycle, choosing among the allowed banks the one with most
 free units (the lower bank on a tie, port 0 first). The read address is registered before
 the cycle, so the choice depends on registered state only. A port can always be placed
-while two allowed banks have a free unit. Otherwise the port holds its unit and drops
+while two allowed banks have a prefetched free row. A bank with no free unit gets its
+prefetched row back one cycle after the first free that reaches it. Otherwise the port holds its unit and drops
 ``tready`` when it has no room for the next beat.
 
 Length cut

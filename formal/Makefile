@@ -25,7 +25,14 @@ PROOFS := \
 	rx_class_store-depth5 \
 	rx_class_store-depth32 \
 	rx_class_store-depth128 \
-	rx_class_store-cover
+	rx_class_store-cover \
+	tm_buf_mgr-prove \
+	tm_buf_mgr-cover \
+	tm_egress-prove \
+	tm_egress-cover \
+	tm_sched-port0 \
+	tm_sched-port1 \
+	tm_sched-cover
 
 # ABC can hang with a long TMPDIR when TERM is unset, as it is in CI, so keep it short.
 export TMPDIR := /tmp

@@ -38,6 +38,39 @@ module kor_tm_buf_mgr_checker (
   assign free_read_taken = !free_map[bank_of(free_read_unit)][row_of(free_read_unit)];
   assign free_walk_taken = !free_map[bank_of(free_walk_unit)][row_of(free_walk_unit)];
 
+  // Units held outside the manager, and the banks a free reached in the previous cycle
+  logic        [BankUnits-1:0] held            [NumBanks];
+  logic        [ NumBanks-1:0] landed;
+  logic        [ NumBanks-1:0] landed_before;
+  logic        [ NumBanks-1:0] placeable;
+  int unsigned                 placeable_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int b = 0; b < NumBanks; b++) begin
+        held[b] <= '0;
+      end
+      landed_before <= '0;
+    end else begin
+      if (free_read_valid) held[bank_of(free_read_unit)][row_of(free_read_unit)] <= 1'b0;
+      if (free_walk_valid) held[bank_of(free_walk_unit)][row_of(free_walk_unit)] <= 1'b0;
+      if (grant0) held[bank_of(unit0)][row_of(unit0)] <= 1'b1;
+      if (grant1) held[bank_of(unit1)][row_of(unit1)] <= 1'b1;
+      landed_before <= landed;
+    end
+  end
+
+  always_comb begin
+    placeable_count = 0;
+    for (int b = 0; b < NumBanks; b++) begin
+      landed[b] = (free_read_valid && bank_of(free_read_unit) == bank_t'(b)) ||
+          (free_walk_valid && bank_of(free_walk_unit) == bank_t'(b));
+      placeable[b] = !(read_valid && bank_of(read_unit) == bank_t'(b)) && free_map[b] != '0 &&
+          !landed_before[b];
+      if (placeable[b]) placeable_count++;
+    end
+  end
+
   always_comb begin
     allowed_count = 0;
     map_total = '0;
@@ -84,6 +117,14 @@ module kor_tm_buf_mgr_checker (
       (request1 && allowed_count >= (request0 ? 2 : 1) |-> grant1))
   else $error("request refused while a bank was free");
 
+  // A bank with free units has a prefetched row, except in the cycle after a free reached it
+  // while it had none to prefetch
+  grant_while_placeable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (request0 && placeable_count >= 1 |-> grant0) and
+      (request1 && placeable_count >= (request0 ? 2 : 1) |-> grant1))
+  else $error("request refused while a bank outside the read bank had free units");
+
   grant_most_free :
   assert property (@(posedge clk) disable iff (!rst_n) grant0 |-> allowed[bank_of(
       unit0
@@ -125,6 +166,15 @@ module kor_tm_buf_mgr_checker (
     assert property (@(posedge clk) disable iff (!rst_n)
         prefetch_valid[b] |-> free_map[b][prefetch_row[b]])
     else $error("prefetched row of bank %0d is not free", b);
+
+    map_matches_held :
+    assert property (@(posedge clk) disable iff (!rst_n) free_map[b] == ~held[b])
+    else $error("bitmap of bank %0d differs from the units granted and not freed", b);
+
+    prefetch_lags_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !prefetch_valid[b] && free_map[b] != '0 |-> landed_before[b])
+    else $error("bank %0d has free units and no prefetched row without a recent free", b);
 
     prefetch_refilled :
     assert property (@(posedge clk) disable iff (!rst_n)

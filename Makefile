@@ -55,10 +55,13 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 elab-tm:
 	$(ELAB_TM) -f $(TM_RTL_LIST)
 
-# Line and branch coverage of the RTL over the top-level runs (COVERAGE_MIN in percent)
+# Line and branch coverage of the RTL over the top-level runs of each block (COVERAGE_MIN in
+# percent)
 COVERAGE_MIN ?= 90
 coverage:
 	$(MAKE) -C dv -f coverage.mk COVERAGE_MIN=$(COVERAGE_MIN) COV_BUILD=$(abspath $(BUILD_DIR))/coverage
+	$(MAKE) -C dv -f tm_coverage.mk TM_COV_MIN=$(COVERAGE_MIN) \
+		TM_COV_BUILD=$(abspath $(BUILD_DIR))/coverage-tm
 
 # One-line RTL faults of the mutant table, each run on its own copy of the design
 mutants:

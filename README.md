@@ -1,4 +1,4 @@
-# Korea-D2D die-to-die link adapter, release 1.0
+# Korea-D2D die-to-die link adapter and traffic manager
 
 Korea-D2D joins the core die of a switch to a SerDes I/O die over 18 physical lanes in each direction, each carrying a 40-bit word per cycle at 400 MHz. Sixteen lanes carry a continuous stream of 320-byte flits and two are spares. Two 512-bit cell ports and one 64-bit control port share 204.8 Gb/s of payload each way. The far end of the link is a second copy of the same block.
 
@@ -15,6 +15,8 @@ Korea-D2D joins the core die of a switch to a SerDes I/O die over 18 physical la
  APB3   <--> | registers, counters, irq            training and repair controller             |
              +--------------------------------------------------------------------------------+
 ```
+
+This repository holds the adapter, released as 1.0, and its companion, the shared-buffer traffic manager `kor_tm` that feeds the adapter's two cell ports (see [Traffic manager](#traffic-manager)). Everything up to that section describes the adapter.
 
 The specification is [doc/interface.rst](doc/interface.rst). The design review record is [doc/design_review.rst](doc/design_review.rst), and the protocol models are described in [doc/protocol_models.rst](doc/protocol_models.rst).
 
@@ -37,15 +39,15 @@ The RTL is in `rtl/`. `rtl/kor_d2d_adapter.f` lists the design sources of every 
 | Command | What it does |
 |---|---|
 | `make lint test elab formal mutants coverage` | The test command that CI runs |
-| `make test` | Model self-test and every top-level test run (`make -C dv RUN` runs one) |
-| `make lint` | Verilator `-Wall` and slang on the default, `SPARE_EN=0` and `CTRL_EN=0` builds |
-| `make elab` | Synthesis lint of every build: no latch, loop, undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs of ordering, ownership and credit bounds |
-| `make mutants` | The table of 30 one-line RTL faults in `dv/mutants`, each run against its test |
-| `make coverage` | Every top-level test under Verilator with line and branch coverage of the RTL (at least 90% of each) and the test plan's cover points (every one hit) |
+| `make test` | Model self-tests, the traffic manager's unit testbenches and every top-level test run of both blocks (`make -C dv RUN` runs one) |
+| `make lint` | Verilator `-Wall` and slang on the default, `SPARE_EN=0` and `CTRL_EN=0` builds and on `kor_tm` |
+| `make elab` | Synthesis lint of every build and of `kor_tm`: no latch, loop, undriven or multiply driven net |
+| `make formal` | SymbiYosys proofs of ordering, ownership and credit bounds in both blocks |
+| `make mutants` | The table of 60 one-line RTL faults in `dv/mutants` (30 per block), each run against its test |
+| `make coverage` | Every top-level test under Verilator with line and branch coverage of the RTL (at least 90% of each) and the adapter's cover points (every one hit), for each block |
 | `make model` | The Murphi protocol models (outside CI) |
-| `make synth` | Synthesis of every build for ASAP7 at 400 MHz, slow corner (outside CI) |
-| `make synth-units` | Cells, flops and area of the default build by unit (outside CI) |
+| `make synth` | Synthesis of every build and of `kor_tm` for ASAP7 at 400 MHz, slow corner (outside CI) |
+| `make synth-units` | Cells, flops and area by unit, of the adapter's default build and of `kor_tm` (outside CI) |
 | `make pnr` | Synthesis and layout of the default build under OpenROAD-flow-scripts at the WC and BC corners, with a check of the flow's reports (outside CI) |
 | `make equiv` | Equivalence of the synthesized netlist with the RTL, or of another netlist with `NETLIST=...`, such as `build/pnr/kor_d2d_adapter_routed.v` after `make pnr` (outside CI) |
 | `make gls` | Synthesis, then the bring-up, traffic and X-start tests with adapter A as the netlist (outside CI) |
@@ -68,11 +70,11 @@ All simulation figures come from two adapters joined by a 16-cycle channel model
 | Dead lane to traffic on the spare, default RETRAIN_LIMIT | at most 4,000 cycles | 272 cycles, no retrain | `make -C dv repair` |
 | Dead lane with every MAP_REQ lost until after the switch flit | at most 4,000 cycles | 336 cycles, no retrain, none lost, duplicated or reordered | `make -C dv latemap` |
 | Reset to link up | | 208 cycles | `make -C dv bringup` |
-| Top-level tests | every test passes | 82 tests in 54 runs pass | `make test` |
+| Top-level tests of the adapter | every test passes | 82 tests in 54 runs pass | `make test` |
 | Line and branch coverage of the RTL, all 82 tests under Verilator | at least 90% each | 97.9% of lines, 97.7% of branches | `make coverage` |
 | Cover points of the test plan (`dv/README.rst`) | every one hit | 179 of 179, none excluded | `make coverage` |
-| Formal proofs (SymbiYosys, unbounded), each property also a concurrent assertion in simulation | | 22 of 22 tasks pass | `make formal` |
-| RTL mutants | every row killed or waived | 30 of 30 killed | `make mutants` |
+| Formal proofs of the adapter (SymbiYosys, unbounded), each property also a concurrent assertion in simulation | | 22 of 22 tasks pass | `make formal` |
+| RTL mutants of the adapter (rows 1 to 34) | every row killed or waived | 30 of 30 killed | `make mutants` |
 | Protocol models (Murphi) | no error or deadlock | 7 runs pass, the longest 121 s | `make model` |
 | Synthesis, ASAP7 slow corner, 2,500 ps, default build | no negative slack | +192 ps (ideal clock, no placement), 252,379 cells, 51,125 flops, 44,794 um2 with the macros | `make synth` |
 | Synthesis of the `SPARE_EN = 0` and `CTRL_EN = 0` builds | no negative slack | +218 ps, 243,923 cells, 43,664 um2, and +168 ps, 235,848 cells, 41,347 um2 | `make synth` |
@@ -111,6 +113,79 @@ The three largest flop holders are these:
 - The class arbiter registers each 512-bit cell port beat and builds a partial 64-byte slot, with a two-entry queue of beats and another of finished slots behind it, about 3,200 flops per cell port. The control packer adds 1,720 flops for the same stages.
 - The deskew unit keeps a history line of nine 40-bit words with their lock bits on each of the 18 RX lanes (6,642 flops), from which the training-set finder reads four words and the aligned word is picked at the lane's delay.
 
+## Traffic manager
+
+The traffic manager, `kor_tm`, is the adapter's companion and a second top level in this repository. It sits in front of the adapter's transmit side: two ingress ports take cells from the two halves of the switch pipeline, and two egress ports feed the adapter's two cell ports. Cells wait in one shared 128 KB buffer, in a queue per egress port and priority, until the port's scheduler sends them. Lossless priorities are paused through `pause_out` and never dropped, and lossy ones are dropped whole by dynamic thresholds.
+
+```
+ s_in0 --> ingress 0 --+                                     +--> scheduler 0 --+
+                       +--> buffer manager --> data banks ---+                  +--> read arbiter --> egress 0 --> m_out0
+ s_in1 --> ingress 1 --+    (free bitmaps,     (4 x 256 x    |                  |    (one read a      (unit to beats,
+           (admission,       bank choice)       1,024 bits)  +--> scheduler 1 --+     cycle)           output FIFO) --> m_out1
+            unit build)          |                                                    |
+                                 +----------- queue manager (17 lists, unit records) <+
+ admission and accounting (PG and queue counters, thresholds, pause_out)      APB registers, irq
+```
+
+The specification is [doc/traffic_manager.rst](doc/traffic_manager.rst), and its review findings are rows TM1 to TM9 of [doc/design_review.rst](doc/design_review.rst).
+
+### Features
+
+- Two 512-bit AXI4-Stream ingress ports and two egress ports, one beat per cycle each at 400 MHz, cells of 1 byte to a programmable maximum (9,216 bytes by default). Longer cells are cut, counted and thrown away.
+- One shared buffer of 1,024 units of 128 bytes in four single-port banks (16 `fakeram7_256x256` in synthesis), with the unit records and lists in flops so that the reader follows a cell one unit per cycle.
+- 16 queues (egress port and priority) with strict priority and byte-granular deficit round robin (quanta of 64 bytes times the weight, negative deficit carried over), `pause_in` per queue, port enable and a flush command whose discard walker frees units without a buffer read.
+- Admission per priority group (ingress port and priority) with a guaranteed minimum, a shared pool with dynamic thresholds (alpha from 1/16 to 8) per PG and per queue, a reserve, and for lossless PGs XOFF and XON with hysteresis and a headroom pool sized by the specification's formula.
+- APB3 registers with per-PG and per-queue counters (48-bit byte counters read through a shadow), watermarks and interrupts, and a C header in `sw/kor_tm_regs.h`.
+
+### Using it
+
+`rtl/kor_tm.f` lists the design sources and `rtl/kor_tm_checkers.f` the bound checkers. The one build parameter is `PAUSE_RESPONSE` (default 32), which sets the reset values of the headroom registers. Software sees the block through `sw/kor_tm_regs.h`. The make targets above take the traffic manager beside the adapter. `make -C dv tm_<name>` runs one of its top-level runs and `make -C dv unit_<name>` one of its unit testbenches (`dv/README.rst` lists them).
+
+### Measured results
+
+The figures come from the traffic manager's own testbench at seed 1, except where a row names the adapter pair. `make -C dv RUN` runs one test run and prints each figure on a `FIGURE` line of `build/dv/RUN/sim.log`.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Ingress rate, both ports, cells of 1, 63, 64, 65, 127, 128, 129 and random 1 to 9,216 bytes | one beat per cycle per port with `tready` high while the buffer has room | 1.0000 beats per cycle on each port, no cycle with `tready` held | `make -C dv tm_rate` |
+| Egress rate, one port alone, 64, 65, 128, 129, 9,216-byte and random cells from 64 bytes | one beat per cycle | 1.0000 beats per cycle for every length | `make -C dv tm_rate` |
+| Same while the discard walker frees a flush of the other port | one beat per cycle | 1.0000 beats per cycle for every length | `make -C dv tm_rate` |
+| Egress rate, both ports together, the same lengths | at least 64 bytes per cycle | 64.00 (64 bytes), 65.00 (65), 128.00 (128), 64.50 (129), 126.80 (9,216) and 126.03 (random) bytes per cycle | `make -C dv tm_rate` |
+| DRR shares over 10,000 cells, every DRR queue of the port backlogged | each within 2% of its weight share | worst 0.00% at 1:1, 0.02% at 1:3, 0.20% at 1:2:4:8 and 0.04% beside a strict queue, over 64-byte and random cells | `make -C dv tm_fair` |
+| Latency from the last beat of a 64-byte cell to its first egress beat, empty buffer | at most 16 cycles | 7 cycles (worst of 120 cells) | `make -C dv tm_latency` |
+| 2:1 lossless incast, egress paused for 10,000 cycles, pipelines at their full `PAUSE_RESPONSE`, headroom set to the formula (112 units) | no lossless cell dropped, no `tready` hold | none dropped, no hold, at most 104 of 112 headroom units used per PG | `make -C dv tm_lossless` |
+| Isolation: egress 1 stalled, and priority 5 of egress 0 paused | the other port at its full rate | 1.0000 beats per cycle on the other port in both cases, only the priorities sending to the stalled port paused | `make -C dv tm_isolation` |
+| Adapter pair, cell class 1 stalled at B's egress | no lossless cell dropped, the other port at full share | none dropped, B's egress 0 at 1.0000 of 64 bytes per cycle, only priority 6 of ingress 0 paused | `make -C dv tm_pair` |
+| One congested lossy queue, alpha codes 2, 4 and 6 | within 72 units (one maximum cell) of alpha / (1 + alpha) of the 528-unit pool | 123 against 105.6, 284 against 264.0, 443 against 422.4 units | `make -C dv tm_threshold` |
+| Top-level tests | every test passes | 54 tests in 23 runs pass | `make test` |
+| Unit testbenches (queue manager, admission, write side, read side, registers) | every check passes | 5 of 5 pass | `make -C dv unit` |
+| Line and branch coverage of the `kor_tm` RTL over its top-level runs under Verilator | at least 90% each | 99.2% of lines, 98.0% of branches, none excluded (53 tests; the adapter-pair run stays on the simulator) | `make coverage` |
+| RTL mutants of the traffic manager (rows 35 to 64) | every row killed or waived | 29 killed, 1 waived (row 38, reason in `dv/mutants/README.rst`) | `make mutants` |
+| Synthesis, ASAP7 slow corner, 2,500 ps | no negative slack | +35.9 ps (ideal clock, no placement), 351,004 cells, 67,762 flops, 93,801 um2 with the 16 macros | `make synth` |
+| Formal proofs (SymbiYosys, k-induction at full size), each property also a concurrent assertion in simulation | | 7 of 7 tasks pass: unit ownership and bank choice of the buffer manager, order and room of the egress FIFO, eligibility of each scheduler's choice | `make formal` |
+
+Synthesis maps the data banks to 16 `fakeram7_256x256` macros. Its slack comes from the same path report as the adapter's (ideal clock, wires from fan-out alone), and the tool's layout estimate gives +18.8 ps on the same netlist. The reader frees a unit one cycle after its read, from registers, to keep the record lookup out of the counter updates.
+
+### Synthesis by unit
+
+Measured by `make synth-units` in the same way as the adapter's table.
+
+| Unit | Instance | Cells | Flops | Macros | Area (um2) |
+|---|---|---:|---:|---:|---:|
+| Ingress ports | `u_ingress0`, `u_ingress1` | 9,896 | 4,598 |  | 1,942 |
+| Admission and accounting | `u_admit` | 7,513 | 933 |  | 1,075 |
+| Buffer manager | `u_buf_mgr` | 7,482 | 1,107 |  | 977 |
+| Data banks | `u_buffer` | 6,292 | 2 | 16 | 44,774 |
+| Queue manager | `u_qmgr` | 201,390 | 42,718 |  | 29,551 |
+| Schedulers | `u_sched0`, `u_sched1` | 12,963 | 678 |  | 1,522 |
+| Read arbiter | `u_read_arb` | 14,653 | 96 |  | 1,954 |
+| Egress ports | `u_egress0`, `u_egress1` | 25,096 | 8,330 |  | 3,799 |
+| Registers | `u_apb_regs` | 46,595 | 9,300 |  | 6,148 |
+| Top level (logic shared between units) | | 19,124 | | | 2,061 |
+| Total | | 351,004 | 67,762 | 16 | 93,801 |
+
+The queue manager holds most of the flops: the records of the 1,024 units (owner, next unit and its meta, next cell and its meta, 42 bits each) sit in flops because the reader follows a cell one unit per cycle, and its lookups are 1,024-way multiplexers.
+
 ## Known issues
 
 - The layout was run with one placement seed and is checked by the router alone. On an earlier layout of the same configuration, the router's own DRC check of the routed database listed 11 V4 cut-spacing items between supply vias and a V4 blockage that keeps the router off the pins of the register-file macros, and that check was not repeated on the final layout. The blockage is not drawn in the GDS. There is no sign-off DRC deck for ASAP7 in the flow, so no separate DRC or LVS was run.
@@ -119,3 +194,9 @@ The three largest flop holders are these:
 - At a late switch, A can send one NOP on the new map stamped with the NAK epoch it already honoured, so B opens a new epoch and A rewinds once more (design review row T3). It costs about one round trip and loses nothing.
 - The protocol models leave out data in the B to A direction, the control class, DRR and the token bucket, slot packing, and combinations of events within one run (`doc/protocol_models.rst`).
 - Half-width traffic has no rate target in the requirements. The test expects at least 95% of 102.4 Gb/s and measures 100%.
+- Traffic manager: it has been synthesized and timed (`make synth`), but not laid out, checked for equivalence or simulated as a netlist. `make pnr`, `make equiv` and `make gls` take the adapter only.
+- Traffic manager: the synthesis margin is thin, +35.9 ps on the path report and +18.8 ps on the tool's layout estimate, with the longest paths in the register block's byte counters and in the start of a cell through to the queue manager's list heads.
+- Traffic manager: the reference model cannot know the cycle of a free, so it checks each drop against bounds of the units held and accepts every outcome between them. No test checks the rule that `pause_out` rises within 6 cycles of a threshold crossing, and the lossless target is only shown at the default `PAUSE_RESPONSE` (the worst-case pipeline of that test needs `PAUSE_RESPONSE` of 3 or more).
+- Traffic manager: the model pairs an egress cell with the first waiting cell of its queue that has the same data, so tests with cells of a few bytes give each cell a sequence number.
+- Traffic manager: the admission unit's testbench never reaches both frees of a cycle taken from a PG's minimum part while that PG is charged, with more units in the minimum than `PG_MIN` (possible after `PG_MIN` is lowered under traffic).
+- Traffic manager: the buffer manager's proof follows one unit at a time, and the free counts are shown equal to the bitmap population in simulation only (`formal/README.rst`). DRR shares are measured in simulation, not proven.

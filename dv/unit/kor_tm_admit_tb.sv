@@ -85,6 +85,8 @@ module kor_tm_admit_tb;
   int held_back;
   int pool_overshoots;
   int queue_meetings;
+  int min_refills;
+  int min_spills;
 
   // Watchdog
   initial begin
@@ -169,8 +171,9 @@ module kor_tm_admit_tb;
     return ref_shared[g] >= threshold(cfg_pg_alpha[g]) && ref_shared[g] > 0;
   endfunction
 
-  task automatic ref_free(owner_t owner);
+  task automatic ref_free(owner_t owner, output bit from_min);
     int g = pg_index(owner);
+    from_min = 1'b0;
     if (ref_min[g] + ref_shared[g] + ref_headroom[g] == 0) begin
       mismatch($sformatf("testbench freed a unit of PG %0d, which holds none", g));
     end else if (ref_headroom[g] > 0) begin
@@ -179,6 +182,7 @@ module kor_tm_admit_tb;
       ref_shared[g]--;
     end else begin
       ref_min[g]--;
+      from_min = 1'b1;
     end
     ref_queue[queue_index(owner)]--;
   endtask
@@ -201,6 +205,7 @@ module kor_tm_admit_tb;
   task automatic ref_step();
     bit paused[NumPgs];
     bit xoff_next[NumPgs];
+    int min_frees[NumPgs];
     for (int p = 0; p < NumPorts; p++) begin
       ref_admit[p] = drv_request[p] && ref_verdict(p, int'(drv_dest[p]), drv_prio[p]);
       ref_valid[p] = drv_request[p];
@@ -208,12 +213,23 @@ module kor_tm_admit_tb;
     for (int g = 0; g < NumPgs; g++) begin
       paused[g] = ref_xoff[g];
       xoff_next[g] = ref_xoff_next(g);
+      min_frees[g] = 0;
     end
     for (int f = 0; f < NumFrees; f++) begin
-      if (drv_free[f]) ref_free(drv_free_owner[f]);
+      if (drv_free[f]) begin
+        bit from_min;
+        ref_free(drv_free_owner[f], from_min);
+        min_frees[pg_index(drv_free_owner[f])] += int'(from_min);
+      end
     end
     for (int p = 0; p < NumPorts; p++) begin
-      if (drv_charge[p]) ref_charge(drv_charge_owner[p], paused[pg_index(drv_charge_owner[p])]);
+      if (drv_charge[p]) begin
+        int g = pg_index(drv_charge_owner[p]);
+        int min_before = ref_min[g];
+        ref_charge(drv_charge_owner[p], paused[g]);
+        if (min_frees[g] == 2 && ref_min[g] > min_before) min_refills++;
+        if (min_frees[g] == 2 && ref_min[g] == min_before) min_spills++;
+      end
     end
     for (int g = 0; g < NumPgs; g++) begin
       if (xoff_next[g] && !ref_xoff[g]) xoff_rises++;
@@ -785,6 +801,60 @@ module kor_tm_admit_tb;
     idle(2);
   endtask
 
+  // A minimum part left above a lowered PG_MIN, met by two frees and a charge in one cycle.
+  // After the frees the part ends one below, at, one above or far above PG_MIN, and the charge
+  // goes back to the minimum only in the first case.
+  task automatic test_lowered_min();
+    int min_part = 10;
+    for (int port = 0; port < NumPorts; port++) begin
+      for (int lowered_by = 1; lowered_by <= 4; lowered_by++) begin
+        int g = 8 * port + 6 - port;
+        int lowered = (lowered_by == 4) ? 0 : min_part - lowered_by;
+        bit same_cycle = lowered_by == 2 && port == 1;
+        owner_t near = make_owner(port, 0, g % 8);
+        owner_t far = make_owner(port, 1, g % 8);
+        int used_before;
+        int shared_before;
+        int shared_step;
+        cfg_defaults();
+        cfg_pg_min[g] = min_part;
+        reset_dut(3);
+
+        // Fill the minimum, then lower it under the units already there
+        for (int k = 0; k < min_part; k++) charge_units(k % 2 ? far : near, 1);
+        idle(1);
+        expect_equal("lowered minimum: shared_used after the fill", int'(acct_if.shared_used), 0);
+        expect_equal("lowered minimum: PG used after the fill", int'(acct_if.pg_used[g]), min_part);
+        cfg_pg_min[g] = lowered;
+        if (!same_cycle) idle(2);
+
+        // Both frees from the minimum and a charge of the same PG, with the other port
+        // charging too
+        used_before   = int'(acct_if.pg_used[g]);
+        shared_before = int'(acct_if.shared_used);
+        shared_step   = (min_part - 2 < lowered) ? 0 : 1;
+        set_free(FreeRead, near);
+        set_free(FreeWalk, far);
+        set_charge(lowered_by % 2 ? near : far);
+        set_charge(make_owner(1 - port, port, 2));
+        cycle();
+        expect_equal($sformatf("lowered minimum %0d of %0d: PG used", lowered, min_part),
+                     int'(acct_if.pg_used[g]), used_before - 1);
+        expect_equal($sformatf("lowered minimum %0d of %0d: shared_used", lowered, min_part),
+                     int'(acct_if.shared_used), shared_before + shared_step);
+
+        // Keep freeing two and charging one while the part runs down past PG_MIN
+        while (ref_min[g] + ref_shared[g] >= 2) begin
+          set_free(FreeRead, find_held(near) >= 0 ? near : far);
+          set_free(FreeWalk, find_held(far) >= 0 ? far : near);
+          if (ref_min[g] + ref_shared[g] > 3) set_charge(near);
+          cycle();
+        end
+        idle(2);
+      end
+    end
+  endtask
+
   // Random traffic
   owner_t cell_owner[NumPorts][CellSlots];
   int cell_units[NumPorts][CellSlots];
@@ -935,6 +1005,7 @@ module kor_tm_admit_tb;
     test_tm7();
     test_meeting();
     test_exhaustion();
+    test_lowered_min();
     random_run(3);
 
     // The random run must have reached every rule it is there for
@@ -944,14 +1015,18 @@ module kor_tm_admit_tb;
     if (headroom_charges == 0) mismatch("no unit was charged to headroom");
     if (held_back == 0) mismatch("no unit was held back for headroom");
     if (queue_meetings == 0) mismatch("two frees and two charges never met on one queue");
+    if (min_refills == 0) mismatch("no charge refilled a minimum that two frees had left");
+    if (min_spills == 0) mismatch("no charge passed a minimum that two frees had left");
 
     failed = errors != 0;
     $write("kor_tm_admit_tb: %s, %0d cycles, %0d verdicts (%0d refused), ",
            failed ? "FAIL" : "PASS", cycles, verdicts, refusals);
     $write("%0d charges (%0d to headroom), %0d frees, %0d XOFF, %0d XON, ", charges,
            headroom_charges, frees, xoff_rises, xon_falls);
-    $display("%0d held back, %0d pool overshoots, %0d queue meetings, %0d errors", held_back,
-             pool_overshoots, queue_meetings, errors);
+    $write("%0d held back, %0d pool overshoots, %0d queue meetings, ", held_back, pool_overshoots,
+           queue_meetings);
+    $display("%0d minimum refills, %0d minimum spills, %0d errors", min_refills, min_spills,
+             errors);
     if (failed) $fatal(1, "kor_tm_admit_tb failed");
     $finish;
   end

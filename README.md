@@ -198,5 +198,5 @@ The queue manager holds most of the flops: the records of the 1,024 units (owner
 - Traffic manager: the synthesis margin is thin, +35.9 ps on the path report and +18.8 ps on the tool's layout estimate, with the longest paths in the register block's byte counters and in the start of a cell through to the queue manager's list heads.
 - Traffic manager: the reference model cannot know the cycle of a free, so it checks each drop against bounds of the units held and accepts every outcome between them. No test checks the rule that `pause_out` rises within 6 cycles of a threshold crossing, and the lossless target is only shown at the default `PAUSE_RESPONSE` (the worst-case pipeline of that test needs `PAUSE_RESPONSE` of 3 or more).
 - Traffic manager: the model pairs an egress cell with the first waiting cell of its queue that has the same data, so tests with cells of a few bytes give each cell a sequence number.
-- Traffic manager: the admission unit's testbench never reaches both frees of a cycle taken from a PG's minimum part while that PG is charged, with more units in the minimum than `PG_MIN` (possible after `PG_MIN` is lowered under traffic).
+- Traffic manager: the admission unit's interface does not show each PG's minimum and shared parts, so its testbench sees a unit in the wrong part only through `SHARED_USED` and `HEADROOM_USED`.
 - Traffic manager: the buffer manager's proof follows one unit at a time, and the free counts are shown equal to the bitmap population in simulation only (`formal/README.rst`). DRR shares are measured in simulation, not proven.

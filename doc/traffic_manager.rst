@@ -417,8 +417,12 @@ being flushed. The scheduler picks the next queue from which the port starts a c
    go negative. A negative deficit carries over to the next round, and the queue waits
    until a round makes it positive again. A larger ``k`` stands for ``2^k`` rounds in
    which no queue could send, so shares stay in proportion to the weights.
-4. A queue's deficit is set to 0 in every cycle in which it is not eligible and none of its
-   cells is being read.
+4. A queue that holds a whole cell keeps its deficit, credit or debt alike, while its
+   ``pause_in`` bit is high. A paused queue takes no part in a round, so it gains nothing
+   while it waits, and a pause forgives no debt. A queue that holds no whole cell and none of
+   whose cells is being read drops a positive deficit to 0 and keeps a negative one, so a
+   queue whose cells arrive just in time cannot save credit between them. While the port is
+   disabled or being flushed, every deficit of the port is 0.
 
 The choice of the next cell is registered and made while the current one is read, so it
 may not yet see the charge of the current cell's last unit. The holder can then send one

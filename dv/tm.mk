@@ -50,6 +50,9 @@ tm_review3_MODULE := test_tm_review
 tm_review3_FILTER := test_tm3_
 tm_review4_MODULE := test_tm_review
 tm_review4_FILTER := test_tm4_
+# A flush that never ends would otherwise run to the default watchdog of 4,000,000 cycles.
+# The four tests take about 18,000 cycles together.
+tm_review4_ENV := TM_CYCLE_LIMIT=200000
 tm_review7_MODULE := test_tm_review
 tm_review7_FILTER := test_tm7_
 tm_review9_MODULE := test_tm_review

@@ -8,6 +8,7 @@ module kor_tm_tb_top #(
   localparam int unsigned Priorities = 8;
   localparam int unsigned BeatBytes = 64;
   localparam longint unsigned DefaultCycleLimit = 64'd4_000_000;
+  localparam logic [15:0] ResponseLimit = 16'(PAUSE_RESPONSE);
 
   logic clk;
   logic rst_n;
@@ -449,6 +450,100 @@ module kor_tm_tb_top #(
       if (!(psel && penable && !pwrite) && prdata != '0) begin
         apb_violations <= apb_violations + 1;
         $error("prdata %h outside a read access", prdata);
+      end
+    end
+  end
+
+  // Pause window of each pipeline, per ingress port and priority. Python reads it at the
+  // falling edge, when the pins already show this cycle's pause_out, so that a pipeline can
+  // answer a rise with the beat it drives for the very next edge.
+  logic [Ports-1:0][Priorities-1:0] pause_pins;
+  logic [Ports-1:0][Priorities-1:0] pause_pins_before;
+  logic [Ports-1:0][Priorities-1:0][15:0] start_offset;
+  logic [Ports-1:0][Priorities-1:0][15:0] start_offset_before;
+  logic [Ports-1:0][Priorities-1:0] pause_rising;
+  logic [Ports-1:0][Priorities-1:0] start_allowed;
+  logic [Ports-1:0][Priorities-1:0] start_at_limit;
+  logic [31:0] pause_window;
+
+  assign pause_pins   = {pause_out1, pause_out0};
+  assign pause_rising = pause_pins & ~pause_pins_before;
+
+  initial begin
+    pause_pins_before   = '1;
+    start_offset_before = '0;
+  end
+
+  // Edges from the rise to the next edge, zero while the bit is low
+  always_comb begin
+    for (int p = 0; p < Ports; p++) begin
+      for (int i = 0; i < Priorities; i++) begin
+        if (!pause_pins[p][i]) start_offset[p][i] = '0;
+        else if (pause_rising[p][i]) start_offset[p][i] = 16'd1;
+        else if (&start_offset_before[p][i]) start_offset[p][i] = start_offset_before[p][i];
+        else start_offset[p][i] = start_offset_before[p][i] + 16'd1;
+        start_allowed[p][i]  = !pause_pins[p][i] || start_offset[p][i] <= ResponseLimit;
+        start_at_limit[p][i] = pause_pins[p][i] && start_offset[p][i] == ResponseLimit;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    pause_pins_before   <= pause_pins;
+    start_offset_before <= start_offset;
+  end
+
+  assign pause_window = {start_at_limit[1], start_allowed[1], start_at_limit[0], start_allowed[0]};
+
+  // Cell starts of paused priorities at the ingress pins, since the last reset
+  logic [Ports-1:0] in_tvalid;
+  logic [Ports-1:0] in_tready;
+  logic [Ports-1:0] in_tlast;
+  logic [Ports-1:0][2:0] in_tuser;
+  logic [Ports-1:0] in_cell_next;
+  logic [Ports*32-1:0] pause_rises;
+  logic [Ports*32-1:0] paused_starts;
+  logic [Ports*32-1:0] limit_starts;
+  logic [Ports*32-1:0] late_starts;
+  logic [Ports*16-1:0] paused_start_worst;
+
+  assign in_tvalid = {s_in1_tvalid, s_in0_tvalid};
+  assign in_tready = {s_in1_tready, s_in0_tready};
+  assign in_tlast  = {s_in1_tlast, s_in0_tlast};
+  assign in_tuser  = {s_in1_tuser, s_in0_tuser};
+
+  initial begin
+    in_cell_next = '1;
+    pause_rises = '0;
+    paused_starts = '0;
+    limit_starts = '0;
+    late_starts = '0;
+    paused_start_worst = '0;
+  end
+
+  always @(posedge clk) begin
+    for (int p = 0; p < Ports; p++) begin
+      if (!rst_n) begin
+        in_cell_next[p] <= 1'b1;
+        pause_rises[32*p+:32] <= '0;
+        paused_starts[32*p+:32] <= '0;
+        limit_starts[32*p+:32] <= '0;
+        late_starts[32*p+:32] <= '0;
+        paused_start_worst[16*p+:16] <= '0;
+      end else begin
+        pause_rises[32*p+:32] <= pause_rises[32*p+:32] + 32'($countones(pause_rising[p]));
+        if (in_tvalid[p] && in_tready[p]) begin
+          in_cell_next[p] <= in_tlast[p];
+          if (in_cell_next[p] && pause_pins[p][in_tuser[p]]) begin
+            paused_starts[32*p+:32] <= paused_starts[32*p+:32] + 1;
+            if (start_offset[p][in_tuser[p]] == ResponseLimit)
+              limit_starts[32*p+:32] <= limit_starts[32*p+:32] + 1;
+            if (start_offset[p][in_tuser[p]] > ResponseLimit)
+              late_starts[32*p+:32] <= late_starts[32*p+:32] + 1;
+            if (start_offset[p][in_tuser[p]] > paused_start_worst[16*p+:16])
+              paused_start_worst[16*p+:16] <= start_offset[p][in_tuser[p]];
+          end
+        end
       end
     end
   end

@@ -408,10 +408,14 @@ PAUSE_CYCLES = 10000
 
 
 class WorstCasePipeline:
-    """A pipeline at the limit of its pause response. It sends a one-beat cell every cycle,
-    and after its pause bit rises at edge r, one-beat cells up to edge r + PAUSE_RESPONSE,
-    where it starts a cell of the maximum length, and nothing after that until the bit
-    falls."""
+    """A pipeline at the limit of its pause response. It starts a one-beat cell at every
+    edge, and after its pause bit rises at edge r, one-beat cells up to edge
+    r + PAUSE_RESPONSE - 1, a cell of the maximum length at edge r + PAUSE_RESPONSE, and
+    nothing after that until the bit falls.
+
+    The harness gives it the window from the pins of the cycle in which it drives the next
+    beat, so it meets the limit exactly even at PAUSE_RESPONSE 1, where the registered flag
+    word would show the rise one edge too late."""
 
     def __init__(self, env, tracker, port: int, dest: int, prio: int, max_length: int):
         self.env = env
@@ -421,33 +425,30 @@ class WorstCasePipeline:
         self.prio = prio
         self.max_length = max_length
         self.run = True
-        self.limit = None
         self.long_cells = 0
-        env.ingress[port].pause_mode = "full"
-        env.cycle_hooks.append(self.hook)
+        env.ingress[port].source = self.next_cell
 
-    def hook(self, edge: int, flags: int) -> None:
-        ingress = self.env.ingress[self.port]
-        queue = ingress.queues[self.prio]
-        paused = self.env.pause_out(self.port) >> self.prio & 1
-        if not paused:
-            self.limit = None
-        elif self.limit is None:
-            # The flag word shows the pin as it was before this edge
-            self.limit = edge - 1 + self.env.pause_response
+    def next_cell(self, edge: int):
         if not self.run:
-            return
-        next_start = edge + 2
-        if self.limit is not None and next_start >= self.limit:
-            queue.clear()
-            if next_start == self.limit:
-                ingress.send(self.tracker.new_cell(self.port, self.dest, self.prio,
-                                                   self.max_length, ingress.rng))
-                self.long_cells += 1
-            return
-        while len(queue) < 2:
-            ingress.send(self.tracker.new_cell(self.port, self.dest, self.prio,
-                                               ingress.rng.randint(1, 64), ingress.rng))
+            return None
+        ingress = self.env.ingress[self.port]
+        window = int(self.env.dut.pause_window.value) >> 16 * self.port
+        if (window >> (8 + self.prio)) & 1:
+            length = self.max_length
+            self.long_cells += 1
+        elif (window >> self.prio) & 1:
+            length = ingress.rng.randint(1, 64)
+        else:
+            return None
+        return self.tracker.new_cell(self.port, self.dest, self.prio, length, ingress.rng)
+
+
+def pause_starts(dut, port: int) -> dict[str, int]:
+    """The harness's count of cell starts of paused priorities at one ingress port's pins."""
+    counts = {name: int(getattr(dut, name).value) >> 32 * port & 0xFFFFFFFF
+              for name in ("pause_rises", "paused_starts", "limit_starts", "late_starts")}
+    counts["worst"] = int(dut.paused_start_worst.value) >> 16 * port & 0xFFFF
+    return counts
 
 
 @cocotb.test()
@@ -492,18 +493,33 @@ async def test_lossless_incast(dut):
     xoff = [await env.read(pg_reg(group, PG_XOFF), check=False) for group in groups]
     holds = [env.hold_cycles(port) for port in range(2)]
     long_cells = [pipeline.long_cells for pipeline in pipelines]
+    starts = [pause_starts(dut, port) for port in range(2)]
+    worst = [count["worst"] for count in starts]
+    late = [count["late_starts"] for count in starts]
+    at_limit = [count["limit_starts"] for count in starts]
 
     passed = (holds == [0, 0] and exhaust == 0 and dropped == [0, 0]
               and tracker.lossless_missing == 0 and tracker.outstanding() == 0)
-    figure(dut._log, "lossless 2:1 incast, egress paused 10,000 cycles",
+    figure(dut._log, f"lossless 2:1 incast, egress paused 10,000 cycles, "
+           f"PAUSE_RESPONSE {pause_response}",
            f"{tracker.lossless_missing} lossless cells lost, tready held {holds} cycles "
            f"({holds_paused} while paused), {exhaust} exhaustion waits, headroom used at most "
            f"{list(most.values())} of H = {headroom} (pool {pool_most} of {2 * headroom}), "
            f"XOFF events {xoff}, maximum-length cells at the limit {long_cells}",
            "no drop, no hold", passed)
+    figure(dut._log, f"pause response of the worst-case pipeline, PAUSE_RESPONSE "
+           f"{pause_response}",
+           f"last start after a rise at most r + {worst}, starts at exactly r + "
+           f"{pause_response} {at_limit} of pause rises {[c['pause_rises'] for c in starts]}, "
+           f"starts while paused {[c['paused_starts'] for c in starts]}, late starts {late}",
+           f"r + {pause_response}, reached", worst == [pause_response] * 2 and late == [0, 0])
     await close(env, tracker)
     assert model_headroom == headroom, f"the model gives H = {model_headroom}"
+    assert late == [0, 0], f"cells started later than r + {pause_response}: {late}"
+    assert worst == [pause_response] * 2, f"last start after a rise at most r + {worst}"
     assert all(count > 0 for count in long_cells), "the pause limit was never reached"
+    assert at_limit == long_cells, \
+        f"starts at r + {pause_response} {at_limit}, maximum-length cells chosen {long_cells}"
     assert holds == [0, 0], f"ingress tready held {holds} cycles"
     assert exhaust == 0, f"{exhaust} headroom exhaustion waits"
     assert dropped == [0, 0] and tracker.lossless_missing == 0, "lossless cells dropped"

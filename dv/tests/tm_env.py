@@ -150,7 +150,8 @@ class Ingress:
 
     It starts no new cell of a paused priority later than its response delay after the
     pause bit rises, finishes a cell it has started, and can ignore pause altogether.
-    Accepted beats are rebuilt into cells from the handshake alone.
+    Accepted beats are rebuilt into cells from the handshake alone. A source, where one is
+    given, takes the place of the queues and names each cell as it starts.
     """
 
     def __init__(self, env: "TmEnv", port: int):
@@ -172,6 +173,7 @@ class Ingress:
         self.hold = False
         self.pause_bits = 0
         self.start_limit = [None] * PRIORITIES
+        self.source = None
         self.cell: Cell | None = None
         self.offset = 0
         self.offered = None
@@ -182,9 +184,12 @@ class Ingress:
         self.tvalid.value = 0
 
     def send(self, cell: Cell) -> None:
+        self._record(cell)
+        self.queues[cell.prio].append(cell)
+
+    def _record(self, cell: Cell) -> None:
         self.env.sequence += 1
         cell.sequence = self.env.sequence
-        self.queues[cell.prio].append(cell)
         self.history.append(cell)
 
     def pending(self) -> int:
@@ -272,7 +277,12 @@ class Ingress:
             if self.hold or (self.gap and self.rng.random() < self.gap):
                 self._drive_idle()
                 return
-            self.cell = self._next_cell(next_edge)
+            if self.source is None:
+                self.cell = self._next_cell(next_edge)
+            else:
+                self.cell = self.source(next_edge)
+                if self.cell is not None:
+                    self._record(self.cell)
             self.offset = 0
             if self.cell is None:
                 self._drive_idle()

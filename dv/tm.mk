@@ -8,7 +8,7 @@ TM_TOP := kor_tm_tb_top
 
 # Runs: name, test module, test name filter, and optionally the top, its parameters and the
 # environment. The longest runs come first so that they start first under make -j.
-TM_RUNS := tm_fair tm_lossless tm_pair tm_traffic tm_review2 tm_review4 tm_rate tm_threshold \
+TM_RUNS := tm_fair tm_lossless tm_lossless64 tm_lossless1 tm_pair tm_traffic tm_review2 tm_review4 tm_rate tm_threshold \
 	tm_isolation tm_latency tm_exhaust tm_lossyfill tm_backlog tm_review3 tm_review7 \
 	tm_review9 tm_extra tm_weight0 tm_enable tm_config tm_cut tm_reset tm_regs
 
@@ -22,6 +22,14 @@ tm_latency_MODULE := test_tm_targets
 tm_latency_FILTER := test_latency
 tm_lossless_MODULE := test_tm_targets
 tm_lossless_FILTER := test_lossless
+tm_lossless64_MODULE := test_tm_targets
+tm_lossless64_FILTER := test_lossless
+tm_lossless64_PARAMS := PAUSE_RESPONSE=64
+tm_lossless64_ENV := TM_PAUSE_RESPONSE=64
+tm_lossless1_MODULE := test_tm_targets
+tm_lossless1_FILTER := test_lossless
+tm_lossless1_PARAMS := PAUSE_RESPONSE=1
+tm_lossless1_ENV := TM_PAUSE_RESPONSE=1
 tm_isolation_MODULE := test_tm_targets
 tm_isolation_FILTER := test_isolation
 tm_threshold_MODULE := test_tm_targets

@@ -10,7 +10,7 @@ TM_TOP := kor_tm_tb_top
 # environment. The longest runs come first so that they start first under make -j.
 TM_RUNS := tm_fair tm_lossless tm_pair tm_traffic tm_review2 tm_review4 tm_rate tm_threshold \
 	tm_isolation tm_latency tm_exhaust tm_lossyfill tm_backlog tm_review3 tm_review7 \
-	tm_review9 tm_extra tm_weight0 tm_enable tm_config tm_cut tm_reset tm_regs
+	tm_review9 tm_extra tm_cover tm_weight0 tm_enable tm_config tm_cut tm_reset tm_regs
 
 tm_rate_MODULE := test_tm_targets
 tm_rate_FILTER := test_rate
@@ -56,6 +56,7 @@ tm_review9_MODULE := test_tm_review
 tm_review9_FILTER := test_tm9_
 tm_reset_MODULE := test_tm_reset
 tm_extra_MODULE := test_tm_extra
+tm_cover_MODULE := test_tm_cover
 
 .PHONY: tm-sim $(TM_RUNS)
 

@@ -16,7 +16,7 @@ COCOTB_MAIN := $(shell cocotb-config --share 2>/dev/null)/lib/verilator/verilato
 TM_COV_GPI_USERS := $(shell cocotb-config --libpython 2>/dev/null);$(shell $(SIM_PYTHON) -m cocotb_tools.config --pygpi-entry-point 2>/dev/null)
 
 TM_COV_LISTS := $(ROOT)/rtl/kor_tm.f $(ROOT)/rtl/kor_tm_checkers.f
-TM_COV_HARNESS := $(ROOT)/dv/tb_tm/kor_tm_tb_top.sv
+TM_COV_HARNESS := $(ROOT)/dv/tb_tm/kor_tm_tb_top.sv $(ROOT)/dv/tb_tm/kor_tm_tb_cover.sv
 TM_COV_SOURCES := $(addprefix $(ROOT)/,$(shell sed -e '/^\/\//d' -e '/^$$/d' $(TM_COV_LISTS))) \
 	$(TM_COV_HARNESS)
 
@@ -25,9 +25,10 @@ TM_COV_SOURCES := $(addprefix $(ROOT)/,$(shell sed -e '/^\/\//d' -e '/^$$/d' $(T
 TM_COV_RUNS ?= $(foreach run,$(filter-out tm_pair,$(TM_RUNS)),$(if $($(run)_PARAMS),,$(run)))
 
 # Assertions on and every flop and memory bit drawn from the seed, as in the simulator runs.
-# Verilator reports a vector whose bits read one another as a loop of the whole signal
-# (UNOPTFLAT, a speed warning), so that warning is not fatal here.
-TM_COV_FLAGS := --timing --assert --coverage-line --x-initial unique --x-assign unique \
+# The cp_ cover properties are counted as user coverage. Verilator reports a vector whose bits
+# read one another as a loop of the whole signal (UNOPTFLAT, a speed warning), so that warning is
+# not fatal here.
+TM_COV_FLAGS := --timing --assert --coverage-line --coverage-user --x-initial unique --x-assign unique \
 	--timescale 1ns/1ps --vpi --public-flat-rw --prefix Vtop -Wno-UNOPTFLAT $(ROOT)/rtl/kor_lint.vlt
 TM_COV_PLUSARGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
@@ -47,18 +48,22 @@ TM_COV_DATS := $(foreach run,$(TM_COV_RUNS),$(foreach test,$(TM_COV_TESTS_$(run)
 .PHONY: tm-coverage tm-coverage-model tm-coverage-runs
 
 # Every test is attempted and the passing ones are merged. The figures are those of the
-# manager's own files. The adapter's cover points and waivers do not apply here, so the
-# report's own verdict is not taken.
+# manager's own files, and the cover points are checked against the manager's own list. The
+# report's verdict then stands for the cover points alone, because it gets no minimum and the
+# manager has no waivers.
 tm-coverage:
-	rm -rf $(TM_COV_BUILD)/runs $(TM_COV_BUILD)/merged.dat $(TM_COV_BUILD)/report.txt
+	rm -rf $(TM_COV_BUILD)/runs $(TM_COV_BUILD)/merged.dat $(TM_COV_BUILD)/report.txt \
+		$(TM_COV_BUILD)/points.txt
 	@$(MAKE) --no-print-directory -f $(TM_COV_MAKEFILE) -k -j$(JOBS) tm-coverage-runs; runs=$$?; \
 	$(SIM_PYTHON) $(ROOT)/dv/tests/check_results.py \
 		$(patsubst %/coverage.dat,%/results.xml,$(TM_COV_DATS)); checked=$$?; \
 	dats=$$(ls $(TM_COV_DATS) 2>/dev/null); \
 	[ -n "$$dats" ] && $(VERILATOR_COVERAGE) --write $(TM_COV_BUILD)/merged.dat $$dats; \
 	$(SIM_PYTHON) $(ROOT)/dv/coverage_report.py --root $(ROOT) --minimum 0 \
-		--waivers $(ROOT)/dv/coverage_waivers.txt --cover-points $(ROOT)/dv/cover_points.txt \
-		--output $(TM_COV_BUILD)/report.txt $(TM_COV_BUILD)/merged.dat > /dev/null; \
+		--waivers $(ROOT)/dv/tm_coverage_waivers.txt --cover-points $(ROOT)/dv/tm_cover_points.txt \
+		--output $(TM_COV_BUILD)/report.txt $(TM_COV_BUILD)/merged.dat > $(TM_COV_BUILD)/points.txt; \
+	pointed=$$?; sed -n '/^Cover point/,/^cover points:/p' $(TM_COV_BUILD)/points.txt; \
+	grep '^coverage: ' $(TM_COV_BUILD)/points.txt; \
 	awk -v minimum=$(TM_COV_MIN) '$$1 ~ /^rtl\/kor_tm/ { print; split($$3, l, "/"); \
 		split($$5, b, "/"); lh += l[1]; lt += l[2]; bh += b[1]; bt += b[2] } \
 		END { if (!lt || !bt) { print "kor_tm: no coverage rows found"; exit 1 } \
@@ -71,7 +76,7 @@ tm-coverage:
 		echo "tm-coverage: FAILED because some runs failed, and only the passing ones were merged"; \
 		exit 1; \
 	fi; \
-	[ $$covered -eq 0 ]
+	[ $$covered -eq 0 ] && [ $$pointed -eq 0 ]
 
 tm-coverage-model: $(TM_COV_MODEL)
 

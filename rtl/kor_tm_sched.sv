@@ -263,12 +263,16 @@ module kor_tm_sched #(
     end
   end
 
-  // Debt update. Strict queues hold none. Each queue decodes its own select per k, so no single
-  // select net reaches every debt bit.
+  // Debt update. Each queue decodes its own select per k, so no single select net reaches every
+  // debt bit.
   always_comb begin
     for (int j = 0; j < NumPrios; j++) begin
       topped_up[j] = !strict_any && new_round && round_ready[j];
-      cleared[j]   = strict[j] || (!eligible[j] && !being_read[j]);
+
+      // A closed port and strict queues hold no debt. A paused queue keeps its debt or credit,
+      // and a queue with no whole cell that is not being read keeps only a debt.
+      cleared[j] = strict[j] || !port_open ||
+          (!queue.ready[Base+j] && !being_read[j] && debt[j] < 0);
       debt_next[j] = owed[j] & {DeficitWidth{!topped_up[j] && !cleared[j]}};
       for (int k = 0; k < NumShifts; k++) begin
         topped_by[j][k] = topped_up[j] && round_shift[k] && !cleared[j];

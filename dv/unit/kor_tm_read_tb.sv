@@ -491,6 +491,11 @@ module kor_tm_read_tb;
       set_queue(j, 1'b0, weights[0][j]);
       set_queue(8 + j, 1'b0, weights[1][j]);
     end
+
+    // A drained queue keeps its debt, so we close both ports to start from zero deficits
+    cfg_if.port_enable = 2'b00;
+    repeat (2) @(negedge clk);
+    cfg_if.port_enable = 2'b11;
     repeat (4) @(negedge clk);
     clear_stats();
     start_cycle = cycle;

@@ -32,6 +32,8 @@ PROOFS := \
 	tm_egress-cover \
 	tm_sched-port0 \
 	tm_sched-port1 \
+	tm_sched-bound0 \
+	tm_sched-bound1 \
 	tm_sched-cover
 
 # ABC can hang with a long TMPDIR when TERM is unset, as it is in CI, so keep it short.

@@ -429,6 +429,13 @@ may not yet see the charge of the current cell's last unit. The holder can then 
 cell more in its turn, and the overdraw carries over in its negative deficit. Strict
 queues are not charged.
 
+Every deficit stays between -16,511 and 16,511 bytes, because a queue is named only with a
+deficit of at least 0, is charged at most one unit of 128 bytes more before its cell starts and
+then at most 16,383 bytes (the largest ``MAX_LENGTH``), and a round, whose ``k`` is the smallest
+that works, never takes a deficit above one quantum or above the debt it made up. These values
+and the largest round sum of 16,511 + 255 * 64 * 2^8 bytes fit the 24-bit signed deficit with no
+overflow.
+
 Scheduling is non-preemptive: a cell, once started, is read to its end. The order of cells
 between queues is the scheduler's. A backlogged DRR queue receives its weight's share of
 the bytes left by the strict queues.

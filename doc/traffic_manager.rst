@@ -234,7 +234,9 @@ Events that meet on one list
 
 The queue manager computes each list's head, tail and cell count from all that happens to
 it in a cycle. The reader starts at most one cell per cycle, the walker at most one, and
-each port appends at most one.
+each port appends at most one. The reader never starts a cell of a queue in the cycle in
+which that queue is relinked, because the port's scheduler offers no choice while its
+flush is in progress. A relink therefore moves the queue from its registered head.
 
 +--------------------------------------------+--------------------------------------------------+
 | Events in one cycle                        | Outcome                                          |
@@ -254,9 +256,6 @@ each port appends at most one.
 | A flush relinks a queue, and ports append  | Every cell in the queue before the cycle moves to|
 | to it                                      | the discard list. The appended cells stay in the |
 |                                            | queue and become its only cells.                 |
-+--------------------------------------------+--------------------------------------------------+
-| A flush relinks a queue in the cycle the   | The started cell is read and sent. The rest move.|
-| reader starts its head cell                |                                                  |
 +--------------------------------------------+--------------------------------------------------+
 | A relink or a cut cell joins the discard   | The joining cells go behind the tail. The walker |
 | list while the walker starts its only cell | takes the started cell, and the head becomes the |

@@ -88,7 +88,6 @@ module kor_tm_qmgr
   logic         [     NumPorts-1:0] flush_grant;
   logic                             relink_valid;
   queue_t                           relink_queue;
-  logic                             relink_started;
   logic                             moved_any;
   unit_count_t                      moved_cells;
   unit_t                            moved_head;
@@ -127,13 +126,12 @@ module kor_tm_qmgr
   assign walk_next_cell = record_cell_next[list_head[Discard]];
   assign walk_next_cell_meta = record_cell_next_meta[list_head[Discard]];
 
-  // Relinked queue
-  assign relink_started = queue.start && queue.start_queue == relink_queue;
-  assign moved_cells = queue_count[relink_queue] - unit_count_t'(relink_started);
-  assign moved_any = relink_valid &&
-      (relink_started ? queue_more[relink_queue] : queue_ready[relink_queue]);
-  assign moved_head = relink_started ? start_next : queue_head[relink_queue];
-  assign moved_head_meta = relink_started ? start_next_meta : queue_head_meta[relink_queue];
+  // Relinked queue. The read side never starts a cell of a queue in its relink cycle, so the
+  // relink moves the queue from its registered head and keeps the start off this path.
+  assign moved_cells = queue_count[relink_queue];
+  assign moved_any = relink_valid && queue_ready[relink_queue];
+  assign moved_head = queue_head[relink_queue];
+  assign moved_head_meta = queue_head_meta[relink_queue];
   assign moved_tail = queue_tail[relink_queue];
 
   // Event decode
@@ -379,8 +377,6 @@ module kor_tm_qmgr
     end
   end
 
-  // The moved count follows a start of the relinked queue in the same cycle, so it is the one
-  // flush output that is not a register.
   assign flush.moved_valid = relink_valid;
   assign flush.moved_queue = relink_queue;
   assign flush.moved_cells = moved_cells;

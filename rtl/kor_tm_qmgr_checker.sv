@@ -92,6 +92,11 @@ module kor_tm_qmgr_checker
   assert property (@(posedge clk) disable iff (!rst_n) start |-> list_ready[list_t'(start_queue)])
   else $error("start of queue %0d, which holds no cell", start_queue);
 
+  no_start_in_own_relink :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      moved_valid |-> !(start && start_queue == moved_queue))
+  else $error("start of queue %0d in the cycle of its relink", start_queue);
+
   append0_meta_as_written :
   assert property (@(posedge clk) disable iff (!rst_n)
       link0_cell_valid |-> link0_cell_first_meta == written_meta[link0_cell_first])
@@ -228,7 +233,7 @@ module kor_tm_qmgr_checker
 
   moved_count_exact :
   assert property (@(posedge clk) disable iff (!rst_n) moved_valid |->
-      moved_cells == list_count[list_t'(moved_queue)] - unit_count_t'(start && start_queue == moved_queue))
+      moved_cells == list_count[list_t'(moved_queue)])
   else $error("queue %0d moved count %0d does not match its list", moved_queue, moved_cells);
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_port

@@ -93,18 +93,18 @@ module kor_tm_qmgr_tb;
   assign flush_if.start           = flush_start;
 
   // Reference state
-  cell_c lists                        [NumLists] [$];
-  cell_c discard                      [       $];
-  cell_c reading                      [       $];
-  cell_c port_cells                   [NumPorts] [$];
-  cell_c appending                    [NumPorts];
+  cell_c lists                         [NumLists] [$];
+  cell_c discard                       [       $];
+  cell_c reading                       [       $];
+  cell_c port_cells                    [NumPorts] [$];
+  cell_c appending                     [NumPorts];
   cell_c lookup_cell;
-  unit_t pool                         [       $];
-  bit    in_pool                      [   Units];
+  unit_t pool                          [       $];
+  bit    in_pool                       [   Units];
 
   // Reference flush sequencer
-  bit    ref_busy                     [NumPorts];
-  int    ref_next_prio                [NumPorts];
+  bit    ref_busy                      [NumPorts];
+  int    ref_next_prio                 [NumPorts];
   bit    relink_now;
   int    relink_queue_now;
 
@@ -118,9 +118,9 @@ module kor_tm_qmgr_tb;
   int    flush_rate;
   int    cut_rate;
   int    long_rate;
-  int    hot_queue                    [       2];
-  int    start_schedule               [int];
-  int    flush_schedule               [int];
+  int    hot_queue                     [       2];
+  int    start_schedule                [int];
+  int    flush_schedule                [int];
 
   // Bookkeeping
   int    cycle;
@@ -132,6 +132,7 @@ module kor_tm_qmgr_tb;
   int    test_errors;
   string test_name;
   int    cells_started;
+  int    previous_started_list;
   int    cells_walked;
   int    units_read;
 
@@ -141,7 +142,8 @@ module kor_tm_qmgr_tb;
   int    cover_start_with_appends;
   int    cover_both_append_one_list;
   int    cover_relink_with_appends;
-  int    cover_relink_with_start;
+  int    cover_relink_after_start;
+  int    cover_relink_with_other_start;
   int    cover_relink_with_cuts;
   int    cover_relink_with_both_cuts;
   int    cover_walk_only_cell_joined;
@@ -347,12 +349,16 @@ module kor_tm_qmgr_tb;
       if (lists[start_schedule[cycle]].size() == 0) begin
         fail($sformatf("directed start of empty queue %0d", start_schedule[cycle]));
       end
+      if (relink_now && start_schedule[cycle] == relink_queue_now) begin
+        fail($sformatf("directed start of queue %0d in its relink cycle", relink_queue_now));
+      end
     end else if (auto_start && reading.size() < MaxReading && $urandom_range(
             0, 99
         ) < start_rate) begin
       int ready_queues[$];
       for (int q = 0; q < NumQueues; q++) begin
-        if (lists[q].size() != 0) ready_queues.push_back(q);
+        if (lists[q].size() != 0 && !(relink_now && q == relink_queue_now))
+          ready_queues.push_back(q);
       end
       if (ready_queues.size() != 0) begin
         start       = 1'b1;
@@ -415,7 +421,6 @@ module kor_tm_qmgr_tb;
     if (relink_now) begin
       int moved;
       moved = lists[relink_queue_now].size();
-      if (start && int'(start_queue) == relink_queue_now) moved--;
       expect_int("moved queue", int'(flush_if.moved_queue), relink_queue_now);
       expect_int("moved cells", int'(flush_if.moved_cells), moved);
     end
@@ -506,7 +511,8 @@ module kor_tm_qmgr_tb;
       for (int p = 0; p < NumPorts; p++) begin
         if (cell_valid[p] && int'(cell_list[p]) == relink_queue_now) cover_relink_with_appends++;
       end
-      if (started_list == relink_queue_now) cover_relink_with_start++;
+      if (previous_started_list == relink_queue_now) cover_relink_after_start++;
+      if (started_list >= 0 && started_list != relink_queue_now) cover_relink_with_other_start++;
       if ((cell_valid[0] && int'(cell_list[0]) == Discard) || (cell_valid[1] && int'(cell_list[1]) == Discard)) begin
         cover_relink_with_cuts++;
       end
@@ -536,6 +542,8 @@ module kor_tm_qmgr_tb;
         cells_started++;
       end
     end
+
+    previous_started_list = started_list;
 
     // Relink of a whole queue, then the appends in port order
     if (relink_now) begin
@@ -619,6 +627,7 @@ module kor_tm_qmgr_tb;
       ref_next_prio[p] = 0;
     end
     relink_now = 1'b0;
+    previous_started_list = -1;
     start_schedule.delete();
     flush_schedule.delete();
     pool_reset();
@@ -768,28 +777,35 @@ module kor_tm_qmgr_tb;
     end_test();
   endtask
 
+  // The read side never starts a queue in its own relink cycle. We start its head in the cycle
+  // before and another port's queue in the relink cycle.
   task automatic test_relink_with_start(int port, int prio, int cells_before, bit appends);
     int queue;
+    int other_queue;
     int lengths[$];
     int relink_cycle;
     queue = port * NumPrios + prio;
+    other_queue = (1 - port) * NumPrios + prio;
     begin_test($sformatf(
-               "relink of queue %0d holding %0d cells in the cycle of a start%s",
+               "relink of queue %0d holding %0d cells after a start%s",
                queue,
                cells_before,
-               appends ? " and appends" : ""
+               appends ? " and with appends" : ""
                ));
     for (int k = 0; k < cells_before; k++) lengths.push_back(3 - k % 3);
     fill_queue(queue, lengths);
+    fill_queue(other_queue, '{2});
     relink_cycle = cycle + 4 + prio;
     flush_schedule[relink_cycle-2-prio] = 1 << port;
-    start_schedule[relink_cycle] = queue;
+    start_schedule[relink_cycle-1] = queue;
+    start_schedule[relink_cycle] = other_queue;
     if (appends) begin
       queue_cell(0, queue, 1, relink_cycle);
       queue_cell(1, queue, 2, relink_cycle);
     end
     run(prio + 6);
     expect_int("cells kept by the relinked queue", lists[queue].size(), appends ? 2 : 0);
+    expect_int("cells left in the other port's queue", lists[other_queue].size(), 0);
     end_test();
   endtask
 
@@ -932,7 +948,9 @@ module kor_tm_qmgr_tb;
     expect_covered("head of several started with appends", cover_start_with_appends);
     expect_covered("both ports append to one list", cover_both_append_one_list);
     expect_covered("relink with appends to the queue", cover_relink_with_appends);
-    expect_covered("relink in the cycle of a start", cover_relink_with_start);
+    expect_covered("relink in the cycle after a start of its head", cover_relink_after_start);
+    expect_covered("relink in the cycle of a start of another queue",
+                   cover_relink_with_other_start);
     expect_covered("relink with a cut cell", cover_relink_with_cuts);
     expect_covered("relink with both cut cells", cover_relink_with_both_cuts);
     expect_covered("walker starts the only discard cell as cells join",

@@ -25,10 +25,11 @@ def read(errors, path, cache={}):
 
 
 def main():
-    if len(sys.argv) != 2:
-        sys.exit("usage: pnr_check.py PNR_DIR")
+    if len(sys.argv) not in (2, 3):
+        sys.exit("usage: pnr_check.py PNR_DIR [DESIGN]")
     pnr_dir = Path(sys.argv[1])
-    flow = ("asap7", "kor_d2d_adapter", "base")
+    design = sys.argv[2] if len(sys.argv) == 3 else "kor_d2d_adapter"
+    flow = ("asap7", design, "base")
     reports = pnr_dir.joinpath("reports", *flow)
     logs = pnr_dir.joinpath("logs", *flow)
     errors = []
@@ -99,7 +100,7 @@ def main():
 
     # Final stage and the routed netlist
     read(errors, logs / "6_report.log")
-    netlist = read(errors, pnr_dir / "kor_d2d_adapter_routed.v")
+    netlist = read(errors, pnr_dir / f"{design}_routed.v")
     if netlist is not None and "endmodule" not in netlist:
         fail(errors, "routed netlist is cut short")
 

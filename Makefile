@@ -24,7 +24,7 @@ SLANG ?= slang
 
 .PHONY: all lint test elab formal model synth synth-units equiv pnr gls clean coverage mutants
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(BUILDS))
-.PHONY: lint-tm elab-tm synth-tm
+.PHONY: lint-tm elab-tm synth-tm pnr-adapter pnr-tm
 
 all: lint test elab
 
@@ -107,12 +107,20 @@ gls: synth-default
 	$(MAKE) -C dv -f gls.mk NETLIST=$(abspath $(BUILD_DIR))/synth/kor_d2d_adapter.v \
 		GLS_BUILD=$(abspath $(BUILD_DIR))/gls
 
-# Layout of the synthesized netlist, and its routed netlist for the equivalence check
-pnr: synth-default
+# Layout of each synthesized netlist, and its routed netlist for the equivalence check
+pnr: pnr-adapter pnr-tm
+
+pnr-adapter: synth-default
 	mkdir -p $(PNR_DIR)
 	$(PNR_FLOW) $(PNR_TARGET)
 	cp $(PNR_RESULTS)/6_final.v $(PNR_DIR)/$(TOP)_routed.v
 	$(PNR_CHECK) $(PNR_DIR)
+
+pnr-tm: synth-tm
+	mkdir -p $(PNR_TM_DIR)
+	$(PNR_TM_FLOW) $(PNR_TARGET)
+	cp $(PNR_TM_RESULTS)/6_final.v $(PNR_TM_DIR)/$(TM_TOP)_routed.v
+	$(PNR_CHECK) $(PNR_TM_DIR) $(TM_TOP)
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -91,12 +91,24 @@ def main():
         if name in figures:
             print(f"{name.replace('_', ' ')} {figures[name]:g}{unit}")
 
-    # Hold repair, for the record
+    # Hold repair: the buffers each step inserted (RSZ-0032), or its word that nothing needed
+    # them (RSZ-0033). Clock tree synthesis always repairs hold, so its figure must be there.
+    hold_buffers = 0
     for step in ("3_4_place_resized", "4_1_cts", "5_1_grt", "5_2_route"):
         log = read(errors, logs / f"{step}.log")
+        repaired = False
         for line in (log or "").splitlines():
             if re.search(r"RSZ-00(46|32|33)\b|hold buffers", line):
                 print(f"{step}: {line.strip()}")
+            match = re.search(r"RSZ-0032\].*?(\d+) hold buffers", line)
+            if match:
+                hold_buffers += int(match.group(1))
+                repaired = True
+            elif "RSZ-0033" in line:
+                repaired = True
+        if step == "4_1_cts" and log is not None and not repaired:
+            fail(errors, "no hold repair figure in 4_1_cts.log")
+    print(f"hold buffers inserted {hold_buffers}")
 
     # Final stage and the routed netlist
     read(errors, logs / "6_report.log")

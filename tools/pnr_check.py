@@ -25,10 +25,11 @@ def read(errors, path, cache={}):
 
 
 def main():
-    if len(sys.argv) != 2:
-        sys.exit("usage: pnr_check.py PNR_DIR")
+    if len(sys.argv) not in (2, 3):
+        sys.exit("usage: pnr_check.py PNR_DIR [DESIGN]")
     pnr_dir = Path(sys.argv[1])
-    flow = ("asap7", "kor_d2d_adapter", "base")
+    design = sys.argv[2] if len(sys.argv) == 3 else "kor_d2d_adapter"
+    flow = ("asap7", design, "base")
     reports = pnr_dir.joinpath("reports", *flow)
     logs = pnr_dir.joinpath("logs", *flow)
     errors = []
@@ -90,16 +91,28 @@ def main():
         if name in figures:
             print(f"{name.replace('_', ' ')} {figures[name]:g}{unit}")
 
-    # Hold repair, for the record
+    # Hold repair: the buffers each step inserted (RSZ-0032), or its word that nothing needed
+    # them (RSZ-0033). Clock tree synthesis always repairs hold, so its figure must be there.
+    hold_buffers = 0
     for step in ("3_4_place_resized", "4_1_cts", "5_1_grt", "5_2_route"):
         log = read(errors, logs / f"{step}.log")
+        repaired = False
         for line in (log or "").splitlines():
             if re.search(r"RSZ-00(46|32|33)\b|hold buffers", line):
                 print(f"{step}: {line.strip()}")
+            match = re.search(r"RSZ-0032\].*?(\d+) hold buffers", line)
+            if match:
+                hold_buffers += int(match.group(1))
+                repaired = True
+            elif "RSZ-0033" in line:
+                repaired = True
+        if step == "4_1_cts" and log is not None and not repaired:
+            fail(errors, "no hold repair figure in 4_1_cts.log")
+    print(f"hold buffers inserted {hold_buffers}")
 
     # Final stage and the routed netlist
     read(errors, logs / "6_report.log")
-    netlist = read(errors, pnr_dir / "kor_d2d_adapter_routed.v")
+    netlist = read(errors, pnr_dir / f"{design}_routed.v")
     if netlist is not None and "endmodule" not in netlist:
         fail(errors, "routed netlist is cut short")
 

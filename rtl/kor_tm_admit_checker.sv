@@ -96,6 +96,114 @@ module kor_tm_admit_checker
     end
   end
 
+  // Shadow of the PG parts and XOFF states, kept from the frees and charges seen at the ports
+  // of the unit with the rules of the specification
+  int shadow_min[NumPgs];
+  int shadow_shared[NumPgs];
+  int shadow_headroom[NumPgs];
+  logic [NumPgs-1:0] shadow_xoff;
+
+  int shadow_min_next[NumPgs];
+  int shadow_shared_next[NumPgs];
+  int shadow_headroom_next[NumPgs];
+  logic [NumPgs-1:0] shadow_xoff_next;
+  logic [NumPgs-1:0] shadow_to_headroom;
+  int shadow_shared_total;
+  int shadow_headroom_total;
+  int shadow_free_shared;
+  int shadow_threshold[NumPgs];
+
+  function automatic int scaled(input int free_units, input int alpha);
+    if (alpha >= 4) return free_units * (1 << (alpha - 4));
+    return free_units / (1 << (4 - alpha));
+  endfunction
+
+  // XOFF compare on the parts of this cycle, against the size of the cycle before
+  always_comb begin
+    shadow_shared_total   = 0;
+    shadow_headroom_total = 0;
+    for (int g = 0; g < NumPgs; g++) begin
+      shadow_shared_total += shadow_shared[g];
+      shadow_headroom_total += shadow_headroom[g];
+    end
+    shadow_free_shared = was_size_expected - shadow_shared_total;
+    if (shadow_free_shared < 0) begin
+      shadow_free_shared = 0;
+    end
+    for (int g = 0; g < NumPgs; g++) begin
+      shadow_threshold[g] = scaled(shadow_free_shared, int'(pg_cfg[g].alpha));
+      if (!pg_cfg[g].lossless) begin
+        shadow_xoff_next[g] = 1'b0;
+      end else if (shadow_xoff[g]) begin
+        shadow_xoff_next[g] = !(shadow_headroom[g] == 0 &&
+                                shadow_shared[g] + int'(pg_cfg[g].hysteresis) <= shadow_threshold[g]);
+      end else begin
+        shadow_xoff_next[g] = shadow_shared[g] >= shadow_threshold[g] && shadow_shared[g] > 0;
+      end
+    end
+  end
+
+  // Reader's free, walker's free, port 0's charge, port 1's charge, each on the result of the
+  // one before
+  always_comb begin
+    shadow_min_next = shadow_min;
+    shadow_shared_next = shadow_shared;
+    shadow_headroom_next = shadow_headroom;
+    shadow_to_headroom = '0;
+    for (int f = 0; f < 2; f++) begin
+      logic [QueueWidth-1:0] g;
+      g = pg_of(free_owner[f]);
+      if (free_valid[f]) begin
+        if (shadow_headroom_next[g] > 0) begin
+          shadow_headroom_next[g] -= 1;
+        end else if (shadow_shared_next[g] > 0) begin
+          shadow_shared_next[g] -= 1;
+        end else begin
+          shadow_min_next[g] -= 1;
+        end
+      end
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      logic [QueueWidth-1:0] g;
+      g = pg_of(charge_owner[p]);
+      if (charge[p]) begin
+        if (shadow_min_next[g] < int'(pg_cfg[g].min)) begin
+          shadow_min_next[g] += 1;
+        end else if (pg_cfg[g].lossless && shadow_xoff[g]) begin
+          shadow_headroom_next[g] += 1;
+          shadow_to_headroom[g] = 1'b1;
+        end else begin
+          shadow_shared_next[g] += 1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int g = 0; g < NumPgs; g++) begin
+        shadow_min[g] <= 0;
+        shadow_shared[g] <= 0;
+        shadow_headroom[g] <= 0;
+      end
+      shadow_xoff <= '0;
+    end else begin
+      shadow_min <= shadow_min_next;
+      shadow_shared <= shadow_shared_next;
+      shadow_headroom <= shadow_headroom_next;
+      shadow_xoff <= shadow_xoff_next;
+    end
+  end
+
+  // A PG that was lossy with no headroom in the cycle before
+  logic [NumPgs-1:0] was_lossy_empty;
+
+  always_ff @(posedge clk) begin
+    for (int g = 0; g < NumPgs; g++) begin
+      was_lossy_empty[g] <= !pg_cfg[g].lossless && pg_headroom[g] == '0;
+    end
+  end
+
   // Pools and totals
   pools_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -122,6 +230,24 @@ module kor_tm_admit_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       was_running |-> int'(shared_size) == was_size_expected)
   else $error("shared_size %0d, expected %0d", shared_size, was_size_expected);
+
+  shared_follows_shadow :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(shared_used) == shadow_shared_total)
+  else $error("shared_used %0d, shadow shared parts sum to %0d", shared_used, shadow_shared_total);
+
+  headroom_follows_shadow :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(headroom_used) == shadow_headroom_total)
+  else
+    $error(
+        "headroom_used %0d, shadow headroom parts sum to %0d", headroom_used, shadow_headroom_total
+    );
+
+  // A pool lowered under the units it holds is left by frees alone
+  headroom_within_pool :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      was_running |-> int'(headroom_used) <= int'(was_headroom_pool) + 1 ||
+      headroom_used <= was_headroom_used)
+  else $error("headroom_used %0d beyond the pool of %0d and one", headroom_used, was_headroom_pool);
 
   // Two charges can reach the pool on one registered count, never more
   headroom_pool_overshoot :
@@ -150,6 +276,42 @@ module kor_tm_admit_checker
           pg_shared[g],
           pg_headroom[g]
       );
+
+    min_part_follows :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(pg_min_used[g]) == shadow_min[g])
+    else $error("PG %0d minimum part %0d, shadow %0d", g, pg_min_used[g], shadow_min[g]);
+
+    shared_part_follows :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(pg_shared[g]) == shadow_shared[g])
+    else $error("PG %0d shared part %0d, shadow %0d", g, pg_shared[g], shadow_shared[g]);
+
+    headroom_part_follows :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(pg_headroom[g]) == shadow_headroom[g])
+    else $error("PG %0d headroom part %0d, shadow %0d", g, pg_headroom[g], shadow_headroom[g]);
+
+    xoff_follows_shadow :
+    assert property (@(posedge clk) disable iff (!rst_n) xoff[g] == shadow_xoff[g])
+    else $error("PG %0d XOFF state %0d, shadow %0d", g, xoff[g], shadow_xoff[g]);
+
+    headroom_charge_with_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        shadow_to_headroom[g] |-> pg_headroom[g] < pg_cfg[g].headroom &&
+        headroom_used < headroom_pool)
+    else
+      $error(
+          "PG %0d charged headroom with %0d of %0d used and the pool at %0d of %0d",
+          g,
+          pg_headroom[g],
+          pg_cfg[g].headroom,
+          headroom_used,
+          headroom_pool
+      );
+
+    // Units charged while lossless are kept until freed after the PG is made lossy
+    lossy_holds_no_headroom :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        was_running && was_lossy_empty[g] && !pg_cfg[g].lossless |-> pg_headroom[g] == '0)
+    else $error("lossy PG %0d holds %0d headroom units", g, pg_headroom[g]);
 
     pg_free_held :
     assert property (@(posedge clk) disable iff (!rst_n) pg_frees[g] <= int'(pg_used[g]))

@@ -279,6 +279,8 @@ module kor_tm_admit_tb;
       expect_equal($sformatf("pg_used[%0d]", g), int'(acct_if.pg_used[g]),
                    ref_min[g] + ref_shared[g] + ref_headroom[g]);
       expect_equal($sformatf("pg_headroom[%0d]", g), int'(acct_if.pg_headroom[g]), ref_headroom[g]);
+      expect_equal($sformatf("minimum part of PG %0d", g), int'(u_dut.pg_min_used[g]), ref_min[g]);
+      expect_equal($sformatf("shared part of PG %0d", g), int'(u_dut.pg_shared[g]), ref_shared[g]);
       expect_equal($sformatf("xoff[%0d]", g), int'(acct_if.xoff[g]),
                    int'(ref_xoff[g] && cfg_lossless[g]));
       expect_equal($sformatf("unit_allowed[%0d]", g), int'(allowed[g/8][g%8]), int'(ref_allowed(g

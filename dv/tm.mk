@@ -10,7 +10,7 @@ TM_TOP := kor_tm_tb_top
 # environment. The longest runs come first so that they start first under make -j.
 TM_RUNS := tm_fair tm_lossless tm_pair tm_traffic tm_review2 tm_review4 tm_rate tm_threshold \
 	tm_isolation tm_latency tm_exhaust tm_lossyfill tm_backlog tm_review3 tm_review7 \
-	tm_review9 tm_extra tm_weight0 tm_enable tm_config tm_cut tm_reset tm_regs
+	tm_review9 tm_extra tm_weight0 tm_enable tm_config tm_cut tm_reset tm_regs tm_exhaustwait
 
 tm_rate_MODULE := test_tm_targets
 tm_rate_FILTER := test_rate
@@ -36,6 +36,8 @@ tm_cut_MODULE := test_tm_errors
 tm_cut_FILTER := test_length_cut
 tm_exhaust_MODULE := test_tm_errors
 tm_exhaust_FILTER := test_pause_ignored
+tm_exhaustwait_MODULE := test_tm_errors
+tm_exhaustwait_FILTER := test_pause_behind_exhausted_headroom
 tm_lossyfill_MODULE := test_tm_errors
 tm_lossyfill_FILTER := test_lossy_fill
 tm_backlog_MODULE := test_tm_errors

@@ -5,10 +5,10 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from tm_env import (CTRL, CUT_CELLS, DROPPED_CELLS, EXHAUST_EVENTS, FLAG_IRQ, HEADROOM_POOL,
-                    INT_CUT, INT_DROP, INT_ENABLE, INT_EXHAUST, INT_STATUS, MAX_LENGTH,
-                    PG_CFG, PG_CUT, PG_DROPPED, PG_HEADROOM, PG_HYST, PG_MIN, PORTS,
-                    PRIORITIES, Q_CFG, Q_CUT, Q_MIN, Q_USE, RESERVE, TmEnv, headroom_units, pg,
-                    pg_reg, q_reg)
+                    HEADROOM_USED, INT_CUT, INT_DROP, INT_ENABLE, INT_EXHAUST, INT_STATUS,
+                    MAX_LENGTH, PG_CFG, PG_CUT, PG_DROPPED, PG_HEADROOM, PG_HYST, PG_MIN, PG_USE,
+                    PORTS, PRIORITIES, Q_CFG, Q_CUT, Q_MIN, Q_USE, RESERVE, SHARED_SIZE,
+                    SHARED_USED, TmEnv, headroom_units, pg, pg_reg, q_reg)
 
 
 @cocotb.test()
@@ -121,6 +121,82 @@ async def test_pause_ignored(dut):
     sent = sum(1 for prio, data, first in env.egress[0].delivered if prio == 3)
     if sent != lossless:
         problems.append(f"{sent} of {lossless} lossless cells left egress 0")
+    await env.finish()
+    env.check(problems)
+
+
+@cocotb.test()
+async def test_pause_behind_exhausted_headroom(dut):
+    """A unit held behind an exhausted PG takes another PG of its port to its threshold."""
+    env = TmEnv(dut, seed=304)
+    await env.start()
+    problems = []
+    held, crossing = pg(0, 5), pg(0, 3)
+    await env.set_lossless([held, crossing], alpha_code=0)
+    await env.write(pg_reg(held, PG_HEADROOM), 4)
+    await ClockCycles(dut.clk, 4)
+    env.ingress[0].pause_mode = "ignore"
+    env.stall(0)
+    env.stall(1)
+    unit = 128
+
+    # Priority 5 to egress 1 until it is paused
+    while not env.pause_out(0) >> 5 & 1:
+        env.send(0, 1, 5, env.rng.randbytes(unit))
+        await ClockCycles(dut.clk, 3)
+    while not env.ingress[0].idle():
+        await ClockCycles(dut.clk, 1)
+    await ClockCycles(dut.clk, 16)
+
+    # Priority 3 to egress 0, one unit at a time, until one more unit reaches its threshold
+    minimum = await env.read(pg_reg(crossing, PG_MIN))
+    for _ in range(200):
+        used = await env.read(pg_reg(crossing, PG_USE))
+        size = await env.read(SHARED_SIZE)
+        pool = await env.read(SHARED_USED)
+        shared = used - minimum
+        if used >= minimum and shared + 1 >= max(size - pool - 1, 0) >> 4:
+            break
+        env.send(0, 0, 3, env.rng.randbytes(unit))
+        await ClockCycles(dut.clk, 12)
+    if env.pause_out(0) >> 3 & 1:
+        problems.append("priority 3 paused before the held unit")
+
+    # Priority 5 runs out of headroom on its last unit, and a unit of priority 3 waits behind it
+    seen = {}
+    board_cell_in = env.board.cell_in
+
+    def note_cell(cell):
+        if cell.prio == 3:
+            seen["last"] = cell.last_cycle
+        board_cell_in(cell)
+
+    env.board.cell_in = note_cell
+    room = 4 - await env.read(HEADROOM_USED)
+    for _ in range(room + 1):
+        env.send(0, 1, 5, env.rng.randbytes(unit))
+    env.send(0, 0, 3, env.rng.randbytes(unit))
+    await ClockCycles(dut.clk, 60)
+
+    # Egress 1 frees priority 5's units, so the held units are charged
+    rise = {}
+
+    def note_rise(edge, flags):
+        if "edge" not in rise and env.pause_out(0) >> 3 & 1:
+            rise["edge"] = edge
+
+    env.cycle_hooks.append(note_rise)
+    env.stall(1, False)
+    await ClockCycles(dut.clk, 100)
+    if "last" not in seen or "edge" not in rise:
+        problems.append("the held unit of priority 3 did not take it to XOFF")
+    elif rise["edge"] - seen["last"] > 6:
+        problems.append(f"pause_out rose {rise['edge'] - seen['last']} cycles after the beat "
+                        "that completed the crossing unit, more than 6")
+
+    env.stall(0, False)
+    await env.wait_sent()
+    await env.drain()
     await env.finish()
     env.check(problems)
 

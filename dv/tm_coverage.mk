@@ -21,8 +21,9 @@ TM_COV_SOURCES := $(addprefix $(ROOT)/,$(shell sed -e '/^\/\//d' -e '/^$$/d' $(T
 	$(TM_COV_HARNESS)
 
 # One model of the default build. The pair run needs the adapters beside the manager, so it
-# stays on the simulator, as do runs with other parameters.
-TM_COV_RUNS ?= $(foreach run,$(filter-out tm_pair,$(TM_RUNS)),$(if $($(run)_PARAMS),,$(run)))
+# stays on the simulator, as do runs with other parameters. Known failures are left out, as
+# the test target reports them without failing.
+TM_COV_RUNS ?= $(foreach run,$(filter-out tm_pair $(KNOWN_FAIL),$(TM_RUNS)),$(if $($(run)_PARAMS),,$(run)))
 
 # Assertions on and every flop and memory bit drawn from the seed, as in the simulator runs.
 # Verilator reports a vector whose bits read one another as a loop of the whole signal

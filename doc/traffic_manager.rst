@@ -392,6 +392,13 @@ default ``MAX_LENGTH`` and ``HEADROOM_POOL`` to ``2H``. A PG given ``H`` units o
 and a pool that covers every PG that can be paused at once never exhausts its headroom
 while its pipeline honours pause. The ``lossless`` test configures exactly ``H``.
 
+A unit can also wait in its port after its beats are accepted, when the unit ahead of it
+waits for room because its own PG's headroom is exhausted. Such a unit is charged only when
+the wait ends, so its crossing is timed from the first cycle in which the port no longer
+waits: pause_out rises at most 6 cycles after the later of that cycle and the acceptance of
+its completing beat. The formula still holds, because the port takes no more beats than
+its 2 held units while it waits.
+
 Read side
 =========
 

@@ -55,7 +55,8 @@ module kor_tm_checker
     input unit_count_t                  shared_size,
     input unit_count_t                  shared_used,
     input logic         [ NumPrios-1:0] pause_out0,
-    input logic         [ NumPrios-1:0] pause_out1
+    input logic         [ NumPrios-1:0] pause_out1,
+    input logic         [ NumPorts-1:0] port_waiting
 );
 
   // Simulation only: one bit per unit and the count of units in use
@@ -206,7 +207,8 @@ module kor_tm_checker
   // Pause timing. Each port's accepted beats are followed to the units they complete, and each
   // completed unit of a stored cell waits in a FIFO, stamped with the cycle of its completing
   // beat, until the port charges it. A charge that leaves a lossless PG at its XOFF threshold
-  // must see pause_out rise within PauseBound cycles of that stamp.
+  // must see pause_out rise within PauseBound cycles of that stamp, or of the end of the port's
+  // last wait for room where that is later.
   localparam int PauseBound = 6;
   localparam int StampDepth = 4;
   localparam int UnchargedUnits = 2;
@@ -377,6 +379,19 @@ module kor_tm_checker
     end
   end
 
+  // End of each port's last wait for room. A unit held behind that wait is timed from it.
+  longint wait_end[NumPorts];
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NumPorts; p++) begin
+      if (!rst_n) begin
+        wait_end[p] <= 0;
+      end else if (port_waiting[p]) begin
+        wait_end[p] <= now + 1;
+      end
+    end
+  end
+
   // Charges of the cycle before, by PG, with the oldest stamp
   logic [NumPgs-1:0] charged;
   longint charged_stamp[NumPgs];
@@ -388,7 +403,8 @@ module kor_tm_checker
     for (int p = 0; p < NumPorts; p++) begin
       if (rst_n && charge[p]) begin
         charged[NumPrios*p+int'(charge_owner[p].prio)] <= 1'b1;
-        charged_stamp[NumPrios*p+int'(charge_owner[p].prio)] <= stamp_head[p].stamp;
+        charged_stamp[NumPrios*p+int'(charge_owner[p].prio)] <=
+            (wait_end[p] > stamp_head[p].stamp) ? wait_end[p] : stamp_head[p].stamp;
       end
     end
   end
@@ -445,7 +461,7 @@ module kor_tm_checker
   end
 
   final begin
-    $display("kor_tm_checker: %0d threshold crossings, pause_out at most %0d cycles after the beat",
+    $display("kor_tm_checker: %0d threshold crossings, pause_out at most %0d cycles after the beat or wait",
              crossings, worst_delay);
   end
 
@@ -468,7 +484,8 @@ module kor_tm_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         pause_due[g] |-> pause_shown[g] || now - due_stamp[g] < longint'(PauseBound))
     else
-      $error("PG %0d at its threshold and pause_out low %0d cycles after the beat", g, PauseBound);
+      $error("PG %0d at its threshold and pause_out low %0d cycles after the beat or wait", g,
+             PauseBound);
   end
 
 endmodule
@@ -524,5 +541,6 @@ bind kor_tm kor_tm_checker u_tm_checker (
     .shared_size     (acct_if.shared_size),
     .shared_used     (acct_if.shared_used),
     .pause_out0      (pause_out0),
-    .pause_out1      (pause_out1)
+    .pause_out1      (pause_out1),
+    .port_waiting    ({u_ingress1.waiting, u_ingress0.waiting})
 );

@@ -127,7 +127,9 @@ async def test_pause_ignored(dut):
 
 @cocotb.test()
 async def test_pause_behind_exhausted_headroom(dut):
-    """A unit held behind an exhausted PG takes another PG of its port to its threshold."""
+    """A unit held behind an exhausted PG takes another PG of its port to its threshold. It is
+    charged only when the wait ends, so pause_out is timed from the later of its completing beat
+    and the first cycle after the wait, which the pins show as ingress 0 taking beats again."""
     env = TmEnv(dut, seed=304)
     await env.start()
     problems = []
@@ -180,19 +182,29 @@ async def test_pause_behind_exhausted_headroom(dut):
 
     # Egress 1 frees priority 5's units, so the held units are charged
     rise = {}
+    held = {}
 
     def note_rise(edge, flags):
-        if "edge" not in rise and env.pause_out(0) >> 3 & 1:
-            rise["edge"] = edge
+        if "edge" not in rise:
+            if not int(dut.s_in0_tready.value):
+                held["last"] = edge
+            if env.pause_out(0) >> 3 & 1:
+                rise["edge"] = edge
 
     env.cycle_hooks.append(note_rise)
     env.stall(1, False)
     await ClockCycles(dut.clk, 100)
     if "last" not in seen or "edge" not in rise:
         problems.append("the held unit of priority 3 did not take it to XOFF")
-    elif rise["edge"] - seen["last"] > 6:
-        problems.append(f"pause_out rose {rise['edge'] - seen['last']} cycles after the beat "
-                        "that completed the crossing unit, more than 6")
+    elif "last" not in held or held["last"] < seen["last"]:
+        problems.append("ingress 0 never held tready after the crossing unit, so it did not wait")
+    else:
+        start = max(seen["last"], held["last"] + 1)
+        dut._log.info(f"pause_out rose {rise['edge'] - seen['last']} cycles after the beat that "
+                      f"completed the crossing unit and {rise['edge'] - start} after the wait")
+        if rise["edge"] - start > 6:
+            problems.append(f"pause_out rose {rise['edge'] - start} cycles after the end of the "
+                            "wait, more than 6")
 
     env.stall(0, False)
     await env.wait_sent()

@@ -312,6 +312,14 @@ class DrrScheduler:
     def quantum(self, queue: int) -> int:
         return 64 * self.weights[queue]
 
+    def emptied(self, queue: int) -> None:
+        """The queue held no whole cell and none of its cells was being read."""
+        self.deficit[queue] = min(self.deficit[queue], 0)
+
+    def stop(self) -> None:
+        """The port is disabled or being flushed."""
+        self.deficit = [0] * PRIORITIES
+
     def _pass_turn(self, eligible: list[bool]) -> int | None:
         for step in range(1, PRIORITIES + 1):
             queue = (self.holder + step) % PRIORITIES
@@ -319,11 +327,20 @@ class DrrScheduler:
                 return queue
         return None
 
-    def pick(self, eligible: list[bool]) -> int | None:
-        """Queue from which the next cell starts, or None when no queue is eligible."""
+    def pick(self, held: list[bool], paused: list[bool] | None = None,
+             enabled: bool = True) -> int | None:
+        """Queue from which the next cell starts, or None when no queue is eligible.
+
+        held[q] says that queue q holds a whole cell, paused[q] that its pause_in bit is
+        high. A paused queue keeps its deficit and takes no part in a round."""
+        if not enabled:
+            self.stop()
+            return None
+        paused = list(paused or []) + [False] * (PRIORITIES - len(paused or []))
         for queue in range(PRIORITIES):
-            if not eligible[queue]:
-                self.deficit[queue] = 0
+            if not held[queue]:
+                self.emptied(queue)
+        eligible = [held[queue] and not paused[queue] for queue in range(PRIORITIES)]
 
         for queue in reversed(range(PRIORITIES)):
             if eligible[queue] and self.strict[queue]:
@@ -353,15 +370,18 @@ class DrrScheduler:
         if not self.strict[queue]:
             self.deficit[queue] -= length
 
-    def run(self, sources: list, cells: int) -> list[int]:
+    def run(self, sources: list, cells: int, paused=None) -> list[int]:
         """Send cells from always backlogged queues; sources[q]() gives the next length of
-        queue q (None for a queue with no traffic). Returns the bytes sent per queue."""
+        queue q (None for a queue with no traffic), and paused(step), if given, the paused
+        queues at each decision. Returns the bytes sent per queue."""
         sources = list(sources) + [None] * (PRIORITIES - len(sources))
         sent = [0] * PRIORITIES
-        eligible = [source is not None for source in sources]
-        for _ in range(cells):
-            queue = self.pick(eligible)
+        held = [source is not None for source in sources]
+        for step in range(cells):
+            queue = self.pick(held, paused(step) if paused else None)
             if queue is None:
+                if paused:
+                    continue
                 break
             length = sources[queue]()
             self.charge(queue, length)

@@ -353,13 +353,110 @@ def test_strict_queue_takes_all():
     assert model.drr_shares([1] * 8, strict_mask=0xA0) == [0.0] * 7 + [1.0]
 
 
-def test_ineligible_queue_loses_deficit():
+def test_emptied_queue_drops_credit_keeps_debt():
     scheduler = DrrScheduler([4, 1])
-    eligible = [True, True] + [False] * 6
-    scheduler.pick(eligible)
+    held = [True, True] + [False] * 6
+    scheduler.pick(held)
     assert scheduler.deficit[0] == 256
     scheduler.pick([False, True] + [False] * 6)
     assert scheduler.deficit[0] == 0
+
+    scheduler.deficit[0] = -3000
+    scheduler.deficit[1] = 0
+    assert scheduler.pick([False, True] + [False] * 6) == 1
+    assert scheduler.deficit[0] == -3000
+
+
+def test_paused_queue_keeps_credit_and_debt():
+    scheduler = DrrScheduler([1, 1, 1])
+    held = [True, True, True] + [False] * 5
+    paused = [True, False, True] + [False] * 5
+    scheduler.deficit[:3] = [-9000, 0, 500]
+    # A round without the paused queues: only queue 1 gains its quantum
+    assert scheduler.pick(held, paused) == 1
+    assert scheduler.deficit[:3] == [-9000, 64, 500]
+    scheduler.charge(1, 9216)
+    assert scheduler.pick(held, paused) == 1
+    assert scheduler.deficit[0] == -9000 and scheduler.deficit[2] == 500
+
+    # Released, the credit is spent first and the debt is still owed
+    scheduler.charge(1, scheduler.deficit[1])
+    assert scheduler.pick(held) == 2
+    scheduler.charge(2, 500)
+    assert scheduler.pick(held) != 0 and scheduler.deficit[0] < 0
+
+
+def test_all_queues_paused_picks_nothing():
+    scheduler = DrrScheduler([1, 2])
+    scheduler.deficit[:2] = [-100, 40]
+    assert scheduler.pick([True, True] + [False] * 6, [True, True] + [False] * 6) is None
+    assert scheduler.deficit[:2] == [-100, 40] and scheduler.rounds == 0
+
+
+def test_port_stop_clears_deficits():
+    scheduler = DrrScheduler([1, 2, 3])
+    scheduler.deficit[:3] = [-5000, 70, -1]
+    assert scheduler.pick([True] * 3 + [False] * 5, enabled=False) is None
+    assert scheduler.deficit == [0] * 8
+
+
+def tm10_shares(cells: int, pause_after: bool, keep_debt: bool = True) -> tuple[float, float]:
+    """Weights 1 (queue 2) and 8 (queue 5), 9,216-byte cells, queue 2 paused at the decision
+    that follows each of its cells. keep_debt False clears queue 2's deficit there instead,
+    as the replaced rule did."""
+    scheduler = DrrScheduler([1, 1, 1, 1, 1, 8])
+    held = [False, False, True, False, False, True, False, False]
+    sent = [0] * 8
+    last = None
+    for _ in range(cells):
+        paused = [False] * 8
+        if last == 2 and pause_after:
+            paused[2] = True
+            if not keep_debt:
+                scheduler.deficit[2] = 0
+        last = scheduler.pick(held, paused)
+        scheduler.charge(last, 9216)
+        sent[last] += 9216
+    total = sum(sent)
+    return sent[2] / total, sent[5] / total
+
+
+def test_pause_after_each_cell_keeps_shares():
+    low, high = tm10_shares(5000, pause_after=True)
+    assert low <= 1 / 9 + 0.02
+    assert abs(high / (8 / 9) - 1) <= 0.02
+    # Clearing the debt while paused shares the port about 1:1
+    forgiven, _ = tm10_shares(5000, pause_after=True, keep_debt=False)
+    assert forgiven > 0.4
+
+
+@pytest.mark.parametrize("duty", [0.1, 0.3, 0.6])
+@pytest.mark.parametrize("length", [lambda g: 64, lambda g: g.randint(64, 512)],
+                         ids=["64", "512"])
+def test_random_pause_leaves_others_their_share(duty, length):
+    weights = [1, 2, 4, 8]
+    generator = random.Random(int(duty * 10))
+    scheduler = DrrScheduler(weights)
+    sent = scheduler.run([(lambda: length(generator)) for _ in weights], 20000,
+                         paused=lambda step: [generator.random() < duty] + [False] * 7)
+    total = sum(sent)
+    for queue in range(1, 4):
+        assert sent[queue] / total >= weights[queue] / 15 - 0.02
+    assert sent[0] / total <= 1 / 15 + 0.02
+
+
+def test_just_in_time_queue_saves_no_credit():
+    # Queue 0 (weight 1) holds no whole cell at the decision after each of its own
+    scheduler = DrrScheduler([1, 8])
+    sent = [0] * 8
+    last = None
+    for _ in range(20000):
+        held = [last != 0, True] + [False] * 6
+        last = scheduler.pick(held)
+        length = 1024 if last == 0 else 64
+        scheduler.charge(last, length)
+        sent[last] += length
+    assert sent[0] / sum(sent) <= 1 / 9 + 0.02
 
 
 # Traffic checks

@@ -8,7 +8,8 @@ TM_TOP := kor_tm_tb_top
 
 # Runs: name, test module, test name filter, and optionally the top, its parameters and the
 # environment. The longest runs come first so that they start first under make -j.
-TM_RUNS := tm_fair tm_lossless tm_pair tm_traffic tm_review2 tm_review4 tm_rate tm_threshold \
+TM_RUNS := tm_drrpause tm_drrpause1 tm_drrpause2 tm_drrpause3 tm_review10 tm_drrjit tm_drrpause4 \
+	tm_fair tm_lossless tm_pair tm_traffic tm_review2 tm_review4 tm_rate tm_threshold \
 	tm_isolation tm_latency tm_exhaust tm_lossyfill tm_backlog tm_review3 tm_review7 \
 	tm_review9 tm_extra tm_weight0 tm_enable tm_config tm_cut tm_reset tm_regs
 
@@ -56,6 +57,20 @@ tm_review9_MODULE := test_tm_review
 tm_review9_FILTER := test_tm9_
 tm_reset_MODULE := test_tm_reset
 tm_extra_MODULE := test_tm_extra
+tm_review10_MODULE := test_tm_drr_pause
+tm_review10_FILTER := test_tm10_
+tm_drrpause_MODULE := test_tm_drr_pause
+tm_drrpause_FILTER := test_pause_pulses_short_1_2_4_8|test_pause_pulses_short_2_3_5
+tm_drrpause1_MODULE := test_tm_drr_pause
+tm_drrpause1_FILTER := test_pause_pulses_random_1_2_4_8
+tm_drrpause2_MODULE := test_tm_drr_pause
+tm_drrpause2_FILTER := test_pause_pulses_random_2_3_5
+tm_drrpause3_MODULE := test_tm_drr_pause
+tm_drrpause3_FILTER := test_pause_pulses_random_1_1_1_1
+tm_drrpause4_MODULE := test_tm_drr_pause
+tm_drrpause4_FILTER := test_pause_pulses_short_1_1_1_1
+tm_drrjit_MODULE := test_tm_drr_pause
+tm_drrjit_FILTER := test_just_in_time
 
 .PHONY: tm-sim $(TM_RUNS)
 

@@ -21,7 +21,9 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan and placement
-export CORE_UTILIZATION = 40
+# The unit records and their 1,024-way lookups are dense in wires. At 40% utilization global
+# routing was left with about 17,000 tracks of overflow, so the core is made larger.
+export CORE_UTILIZATION = 33
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.58

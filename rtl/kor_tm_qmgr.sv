@@ -6,7 +6,9 @@
 
 module kor_tm_qmgr
   import kor_tm_pkg::*;
-(
+#(
+    parameter int unsigned Units = BufferUnits
+) (
     input logic                    clk,
     input logic                    rst_n,
           kor_tm_link_if.qmgr      link0,
@@ -38,11 +40,11 @@ module kor_tm_qmgr
   } walk_state_e;
 
   // Unit records
-  owner_t       [  BufferUnits-1:0] record_owner;
-  unit_t        [  BufferUnits-1:0] record_next;
-  unit_meta_t   [  BufferUnits-1:0] record_next_meta;
-  unit_t        [  BufferUnits-1:0] record_cell_next;
-  unit_meta_t   [  BufferUnits-1:0] record_cell_next_meta;
+  owner_t       [        Units-1:0] record_owner;
+  unit_t        [        Units-1:0] record_next;
+  unit_meta_t   [        Units-1:0] record_next_meta;
+  unit_t        [        Units-1:0] record_cell_next;
+  unit_meta_t   [        Units-1:0] record_cell_next_meta;
 
   // List state
   unit_t                            list_head             [     NumLists];

@@ -4,6 +4,7 @@ rtl/kor_tm_admit_checker.sv
 rtl/kor_tm_buf_mgr_checker.sv
 rtl/kor_tm_buffer_checker.sv
 rtl/kor_tm_qmgr_checker.sv
+rtl/kor_tm_list_checker.sv
 rtl/kor_tm_sched_checker.sv
 rtl/kor_tm_read_arb_checker.sv
 rtl/kor_tm_egress_checker.sv

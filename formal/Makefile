@@ -30,6 +30,9 @@ PROOFS := \
 	tm_buf_mgr-cover \
 	tm_egress-prove \
 	tm_egress-cover \
+	tm_qmgr-prove \
+	tm_qmgr-bmc \
+	tm_qmgr-cover \
 	tm_sched-port0 \
 	tm_sched-port1 \
 	tm_sched-cover

@@ -68,6 +68,17 @@ module kor_tm_list_checker
   endfunction
 
 
+  // Each list's count is the number of cells linked from its head to its tail. We walk one
+  // list a cycle, in turn, to keep the cost of a long list down. The walk comes first in the
+  // reference's own process, so it sees the reference and the lists as they were before the
+  // edge in every simulator.
+  list_t       chain_list;
+  list_t       checked_list;
+  logic        chain_checked;
+  logic        chain_reached_tail;
+  logic        chain_in_order;
+  unit_count_t chain_count;
+
   // Reference updates, in the order the queue manager takes the events of one cycle. A slot
   // freed in this cycle goes to the back of the idle slots, so it is not taken again at once.
   always_ff @(posedge clk) begin
@@ -83,7 +94,36 @@ module kor_tm_list_checker
       for (int l = 0; l < NumLists; l++) begin
         listed[l].delete();
       end
+      chain_list    <= '0;
+      chain_checked <= 1'b0;
     end else begin
+      unit_t chain_unit;
+      logic  reached;
+      logic  ordered;
+
+      // List walk
+      chain_unit = list_head[chain_list];
+      reached    = list_count[chain_list] == '0;
+      ordered    = listed[chain_list].size() == int'(list_count[chain_list]);
+      for (int k = 0; k < int'(list_count[chain_list]); k++) begin
+        if (k != 0) begin
+          chain_unit = record_cell_next[chain_unit];
+        end
+        if (ordered && slot_first[listed[chain_list][k]] != chain_unit) begin
+          ordered = 1'b0;
+        end
+        if (chain_unit == list_tail[chain_list]) begin
+          reached = k == int'(list_count[chain_list]) - 1;
+          break;
+        end
+      end
+      chain_checked      <= 1'b1;
+      checked_list       <= chain_list;
+      chain_reached_tail <= reached;
+      chain_in_order     <= ordered;
+      chain_count        <= list_count[chain_list];
+      chain_list         <= chain_list == Discard ? '0 : chain_list + 1'b1;
+
       // Frees
       if (free_read_valid) begin
         unit_free[free_read_unit] <= 1'b1;
@@ -262,47 +302,6 @@ module kor_tm_list_checker
       moved_cells == listed_size[list_t'(moved_queue)] -
       unit_count_t'(start && start_queue == moved_queue))
   else $error("queue %0d moved %0d cells", moved_queue, moved_cells);
-
-  // Each list's count is the number of cells linked from its head to its tail. We walk one
-  // list a cycle, in turn, to keep the cost of a long list down.
-  list_t       chain_list;
-  list_t       checked_list;
-  logic        chain_checked;
-  logic        chain_reached_tail;
-  logic        chain_in_order;
-  unit_count_t chain_count;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      chain_list    <= '0;
-      chain_checked <= 1'b0;
-    end else begin
-      unit_t unit;
-      logic  reached;
-      logic  ordered;
-      unit    = list_head[chain_list];
-      reached = list_count[chain_list] == '0;
-      ordered = listed[chain_list].size() == int'(list_count[chain_list]);
-      for (int k = 0; k < int'(list_count[chain_list]); k++) begin
-        if (k != 0) begin
-          unit = record_cell_next[unit];
-        end
-        if (ordered && slot_first[listed[chain_list][k]] != unit) begin
-          ordered = 1'b0;
-        end
-        if (unit == list_tail[chain_list]) begin
-          reached = k == int'(list_count[chain_list]) - 1;
-          break;
-        end
-      end
-      chain_checked      <= 1'b1;
-      checked_list       <= chain_list;
-      chain_reached_tail <= reached;
-      chain_in_order     <= ordered;
-      chain_count        <= list_count[chain_list];
-      chain_list         <= chain_list == Discard ? '0 : chain_list + 1'b1;
-    end
-  end
 
   count_is_chain :
   assert property (@(posedge clk) disable iff (!rst_n) chain_checked |-> chain_reached_tail)

@@ -31,7 +31,6 @@ PROOFS := \
 	tm_egress-prove \
 	tm_egress-cover \
 	tm_qmgr-prove \
-	tm_qmgr-bmc \
 	tm_qmgr-cover \
 	tm_sched-port0 \
 	tm_sched-port1 \

@@ -3,7 +3,7 @@
 module kor_fv_tm_qmgr
   import kor_tm_pkg::*;
 #(
-    parameter int unsigned Units = 2
+    parameter int unsigned Units = 3
 ) (
     input logic                      clk,
     input logic       [NumPorts-1:0] write,
@@ -218,8 +218,8 @@ module kor_fv_tm_qmgr
   end
 
   // Units of each chain, followed by the unit links to the unit marked last, or for an open
-  // cell to the unit written last. A chain that does not end within the buffer counts one
-  // unit more than the buffer holds.
+  // cell to the unit written last. A chain is broken when it does not end within the buffer,
+  // names a unit beyond it, or has a unit marked last inside an open cell.
   logic  [NumChains-1:0] chain_valid;
   unit_t                 chain_first     [NumChains];
   logic                  chain_first_last[NumChains];

@@ -1,13 +1,10 @@
 [tasks]
 prove
-bmc
 cover
 
 [options]
 prove: mode prove
-prove: depth 2
-bmc: mode bmc
-bmc: depth 5
+prove: depth 1
 cover: mode cover
 cover: depth 14
 
@@ -15,9 +12,7 @@ cover: depth 14
 smtbmc bitwuzla
 
 [script]
-prove: read_slang kor_tm_pkg.sv kor_tm_link_if.sv kor_tm_queue_if.sv kor_tm_lookup_if.sv kor_tm_free_if.sv kor_tm_flush_if.sv kor_tm_qmgr.sv kor_fv_tm_qmgr.sv --top kor_fv_tm_qmgr -G Units=2
-bmc: read_slang kor_tm_pkg.sv kor_tm_link_if.sv kor_tm_queue_if.sv kor_tm_lookup_if.sv kor_tm_free_if.sv kor_tm_flush_if.sv kor_tm_qmgr.sv kor_fv_tm_qmgr.sv --top kor_fv_tm_qmgr -G Units=3
-cover: read_slang kor_tm_pkg.sv kor_tm_link_if.sv kor_tm_queue_if.sv kor_tm_lookup_if.sv kor_tm_free_if.sv kor_tm_flush_if.sv kor_tm_qmgr.sv kor_fv_tm_qmgr.sv --top kor_fv_tm_qmgr -G Units=3
+read_slang kor_tm_pkg.sv kor_tm_link_if.sv kor_tm_queue_if.sv kor_tm_lookup_if.sv kor_tm_free_if.sv kor_tm_flush_if.sv kor_tm_qmgr.sv kor_fv_tm_qmgr.sv --top kor_fv_tm_qmgr -G Units=3
 prep -top kor_fv_tm_qmgr
 
 [files]

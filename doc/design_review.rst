@@ -235,3 +235,64 @@ cells crossing a threshold in one cycle, the length cut, a pipeline that ignores
 egress tready low, pause_in and port disable in mid-cell, storage and flop counts, both
 egress rate rows, latency (about 11 cycles), 2:1 lossless incast, and the depth of the
 reader's chain step and the bank choice.
+
+Code review of the built block
+------------------------------
+
+A code review of the built traffic manager found the faults below. TM10 was a fault of the
+plan's scheduler rule, and its tests fail on the design as it was. The others were gaps in
+what the tests and proofs showed. Each fix is part of the specification, the checkers or the
+testbench, and the runs named cover it.
+
+====  ========  ====================================  ====================================  ========================================================
+Id    Severity  Failing case                          Fix                                   Covered by
+====  ========  ====================================  ====================================  ========================================================
+TM10  High      Two DRR queues of one port, weights   A queue that holds a whole cell       ``test_tm10_pause_after_each_cell`` (``make -C dv
+                1 and 8, cells of 9,216 bytes, both   keeps its deficit, credit or debt,    tm_review10``): 800 cells, shares 0.8912 and 0.1087,
+                backlogged. The weight-1 queue is     while paused. A queue that empties    against 0.5000 and 0.5000 before the fix. The
+                paused for 20 cycles as each of its   drops its credit and keeps its debt.  ``test_pause_pulses_`` tests (``make -C dv tm_drrpause``
+                cells ends. Its debt is cleared       Port disable and flush clear the      and ``tm_drrpause1`` to ``tm_drrpause4``) and
+                while it is paused, it wins the next  port's deficits.                      ``test_just_in_time_short`` and ``_random`` (``make -C
+                round at k = 0, and the two share                                           dv tm_drrjit``), 10,000 cells each. The scheduler
+                the port 1:1 instead of 1:8.                                                checker's rule assertions in every run, and the formal
+                                                                                            tasks ``tm_sched-port0``, ``-port1``, ``-bound0`` and
+                                                                                            ``-bound1`` (``make formal``).
+TM11  Medium    No test checked the bound from a      ``kor_tm_checker`` follows each       ``pause_within_bound`` in every top-level run, worst 3
+                threshold crossing to the rise of     ingress beat to the unit it           cycles. ``test_pause_behind_exhausted_headroom``
+                pause_out. Checked, the bound also    completes and asserts the bound in    (``make -C dv tm_exhaustwait``): 58 cycles after the
+                failed for a unit held behind a PG    every run. The specification times a  beat, 3 after the wait. It failed against the earlier
+                whose headroom is exhausted: it is    held unit from the end of the wait.   rule.
+                charged only when the wait ends, 58   The headroom formula is unchanged,
+                cycles after its beat.                because a waiting port takes no more
+                                                      beats.
+TM12  Medium    The lossless target was shown only    The testbench decides each start of   ``test_lossless_incast`` at ``PAUSE_RESPONSE`` 32, 64
+                at ``PAUSE_RESPONSE`` 32, and the     the worst-case pipeline from the      and 1 (``make -C dv tm_lossless tm_lossless64
+                worst-case pipeline of that test      pins of the current cycle, so it      tm_lossless1``): headroom of exactly H, the long cell
+                could not reach its limit below 3.    starts its long cell exactly          started exactly at the limit, no drop, no hold.
+                                                      ``PAUSE_RESPONSE`` cycles after each
+                                                      rise.
+TM13  Medium    The admission unit's interface shows  The admission checker keeps its own   Every top-level run, and ``make -C dv unit_admit``.
+                neither the minimum nor the shared    copy of each PG's three parts and
+                part of a PG, so a unit charged to    XOFF state from the charges and
+                the wrong part shows only through     frees it sees and compares them
+                ``SHARED_USED`` and                   every cycle. The admission
+                ``HEADROOM_USED``.                    testbench compares each part with
+                                                      its reference.
+TM14  Medium    The queue manager's lists had no      A proof at 3 unit records, set by a   ``tm_qmgr-prove`` and ``tm_qmgr-cover`` (``make
+                proof, so a unit in two places, a     parameter of the queue manager, that  formal``), k-induction at depth 1. The twins in
+                count that differs from the linked    every unit is in exactly one place,   ``kor_tm_list_checker`` run in every top-level run at
+                cells, or two cells of a queue        that each list's count equals its     full size.
+                taken out of order would be found     linked cells, and that two watched
+                only if a test reached the case.      cells leave in order, each once.
+                                                      Each property also has a concurrent
+                                                      twin at full size.
+TM15  Low       No bound on the scheduler's deficits  The specification bounds every        ``tm_sched-bound0`` and ``-bound1`` (``make formal``)
+                was stated or proven, so an overflow  deficit to 16,511 bytes either way,   and ``deficit_in_range`` in the scheduler checker.
+                of the 24-bit deficit was not ruled   and a proof shows it.
+                out.
+TM16  Low       The traffic manager had no named      97 cover points with ``cp_tm_``       ``make coverage`` fails on a listed point that is
+                cover points, so the corner cases     labels in a list of their own (4 of   missing or not hit, and on an excluded point that is
+                of its plan were not shown to be      them excluded with the reason), and   hit. The ``tm_cover`` run (``make -C dv tm_cover``)
+                reached.                              a run of directed tests for those     reaches the rest.
+                                                      that no other run reaches.
+====  ========  ====================================  ====================================  ========================================================

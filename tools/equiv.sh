@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # Equivalence of a netlist against the reference of synth.tcl -stages: NETLIST SYNTH_DIR RUN_DIR
+# EQUIV_TOP names the design top (kor_d2d_adapter by default).
 set -euo pipefail
 
 netlist=$(realpath "$1")
@@ -8,6 +9,7 @@ run_dir=$3
 eqcheck=${EQCHECK:-eqcheck}
 budget=${EQUIV_BUDGET_S:-3000}
 threads=${EQUIV_THREADS:-2}
+top=${EQUIV_TOP:-kor_d2d_adapter}
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 
 for input in "$netlist" "$synth_dir/reference.v" "$synth_dir/reference.v.boxes" "$synth_dir/stages"; do
@@ -40,8 +42,8 @@ cat > "$run_dir/job.yaml" <<EOF
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
   - ['in/net.v', 'in/ref.v.boxes']
-verilog_design1_top: 'kor_d2d_adapter'
-verilog_design2_top: 'kor_d2d_adapter'
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
 liberty_files: [$libs]
 mode: replace
 golden_x: free

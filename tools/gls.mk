@@ -21,3 +21,10 @@ sim_gls_cocotb = PYGPI_PYTHON_BIN=$(SIM_PYTHON) GPI_USERS="$(SIM_GPI_USERS)" \
 
 # $(call sim_gls_plain,file list,top,seed): a self-checking SystemVerilog test alone
 sim_gls_plain = $(POPPY) sim --timescale 1ns/1ps --seed $(3) -f $(1) --top $(2)
+
+# $(call sim_gls_x_cocotb,file list,top,defines,seed)
+# As sim_gls_cocotb for a testbench that holds no RTL design, so every flop starts from X.
+sim_gls_x_cocotb = PYGPI_PYTHON_BIN=$(SIM_PYTHON) GPI_USERS="$(SIM_GPI_USERS)" \
+	$(POPPY) sim --timescale 1ns/1ps -vpi $(SIM_VPI) --seed $(4) \
+	-nospecify $(foreach model,$(GLS_CELL_MODELS),-v $(model)) \
+	$(foreach define,$(3),-D $(define)) -f $(1) --top $(2)

@@ -31,8 +31,9 @@ SYNTH_TM := -top kor_tm
 
 # Equivalence of a netlist against the design: netlist, synthesis folder with the reference
 # and stages, run folder. EQUIV_BUDGET_S and EQUIV_THREADS set the wall-clock budget (3000 s)
-# and the threads (2).
+# and the threads (2). EQUIV_TM checks the traffic manager.
 EQUIV = EQCHECK=$(EQCHECK) $(TOOLS_DIR)/equiv.sh
+EQUIV_TM = EQUIV_TOP=kor_tm $(EQUIV)
 
 # Simulator command lines of the testbench and of the gate-level runs
 include $(TOOLS_DIR)/sim.mk

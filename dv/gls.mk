@@ -9,8 +9,9 @@ GLS_BUILD ?= $(ROOT)/build/gls
 
 MACROS := fakeram7_128x64 fakeregfile_128x64 fakeregfile_32x46
 MACRO_MODELS := $(foreach macro,$(MACROS),$(ROOT)/dv/gl/$(macro).sv)
-MACRO_TEST := $(MACRO_MODELS) $(ROOT)/dv/gl/kor_gl_ram_check.sv \
-	$(ROOT)/dv/gl/kor_gl_regfile_check.sv $(ROOT)/dv/gl/kor_gl_macro_test.sv
+MACRO_TEST := $(MACRO_MODELS) $(ROOT)/dv/gl/fakeram7_256x256.sv \
+	$(ROOT)/dv/gl/kor_gl_ram_check.sv $(ROOT)/dv/gl/kor_gl_regfile_check.sv \
+	$(ROOT)/dv/gl/kor_gl_macro_test.sv
 GL_HARNESS := $(MACRO_MODELS) $(ROOT)/dv/gl/kor_gl_known_checker.sv
 
 # Runs on the netlist: the bring-up and traffic runs of the Makefile, and the start from X

@@ -3,9 +3,9 @@
 module kor_gl_macro_test;
 
   logic clk;
-  logic [2:0] done;
-  int checks[3];
-  int errors[3];
+  logic [3:0] done;
+  int checks[4];
+  int errors[4];
 
   initial begin
     clk = 1'b0;
@@ -17,6 +17,16 @@ module kor_gl_macro_test;
       .done  (done[0]),
       .checks(checks[0]),
       .errors(errors[0])
+  );
+
+  kor_gl_ram_check #(
+      .Depth(256),
+      .Width(256)
+  ) u_ram_256x256 (
+      .clk   (clk),
+      .done  (done[3]),
+      .checks(checks[3]),
+      .errors(errors[3])
   );
 
   kor_gl_regfile_check #(
@@ -44,7 +54,8 @@ module kor_gl_macro_test;
     $display("fakeram7_128x64: %0d checks, %0d errors", checks[0], errors[0]);
     $display("fakeregfile_128x64: %0d checks, %0d errors", checks[1], errors[1]);
     $display("fakeregfile_32x46: %0d checks, %0d errors", checks[2], errors[2]);
-    if (errors[0] + errors[1] + errors[2] != 0) $fatal(1, "macro models differ from the Liberty");
+    $display("fakeram7_256x256: %0d checks, %0d errors", checks[3], errors[3]);
+    if (errors.sum() != 0) $fatal(1, "macro models differ from the Liberty");
     $finish;
   end
 

@@ -1,17 +1,16 @@
-// Random and directed checks of the fakeram7_128x64 model against a plain array
+// Random and directed checks of one fakeram7 model against a plain array
 
 module kor_gl_ram_check #(
-    parameter int unsigned Cycles = 4000
+    parameter int unsigned Depth = 128,
+    parameter int unsigned Width = 64,
+    parameter int unsigned Cycles = 4000,
+    localparam int unsigned AddrWidth = $clog2(Depth)
 ) (
     input  logic clk,
     output logic done,
     output int   checks,
     output int   errors
 );
-
-  localparam int unsigned Depth = 128;
-  localparam int unsigned Width = 64;
-  localparam int unsigned AddrWidth = $clog2(Depth);
 
   logic                 ce;
   logic                 we;
@@ -21,14 +20,33 @@ module kor_gl_ram_check #(
   logic [    Width-1:0] expected;
   logic [    Width-1:0] reference[Depth];
 
-  fakeram7_128x64 u_macro (
-      .clk    (clk),
-      .ce_in  (ce),
-      .we_in  (we),
-      .addr_in(addr),
-      .wd_in  (wdata),
-      .rd_out (rdata)
-  );
+  if (Depth == 128 && Width == 64) begin : g_128x64
+    fakeram7_128x64 u_macro (
+        .clk    (clk),
+        .ce_in  (ce),
+        .we_in  (we),
+        .addr_in(addr),
+        .wd_in  (wdata),
+        .rd_out (rdata)
+    );
+  end else begin : g_256x256
+    fakeram7_256x256 u_macro (
+        .clk    (clk),
+        .ce_in  (ce),
+        .we_in  (we),
+        .addr_in(addr),
+        .wd_in  (wdata),
+        .rd_out (rdata)
+    );
+  end
+
+  function automatic logic [Width-1:0] random_word();
+    logic [Width-1:0] word;
+    for (int bit_index = 0; bit_index < Width; bit_index += 32) begin
+      word = (word << 32) | Width'($urandom());
+    end
+    return word;
+  endfunction
 
   // Expected behaviour from the Liberty: inputs are taken at the rising edge, read data
   // appears after that edge and holds without ce_in, and a write leaves it undefined.
@@ -79,7 +97,7 @@ module kor_gl_ram_check #(
       ce = ($urandom_range(3) != 0);
       we = ($urandom_range(1) == 0);
       addr = AddrWidth'($urandom_range(Depth - 1));
-      wdata = {$urandom(), $urandom()};
+      wdata = random_word();
       cycle();
     end
 

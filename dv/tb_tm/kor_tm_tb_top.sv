@@ -158,9 +158,15 @@ module kor_tm_tb_top #(
     end
   end
 
+  // With KOR_TM_NETLIST defined, u_tm is the synthesized netlist, which has no parameters and
+  // was built with the default PAUSE_RESPONSE
+`ifdef KOR_TM_NETLIST
+  kor_tm u_tm (
+`else
   kor_tm #(
       .PAUSE_RESPONSE(PAUSE_RESPONSE)
   ) u_tm (
+`endif
       .clk(clk),
       .rst_n(rst_n),
       .s_in0_tdata(s_in0_tdata),

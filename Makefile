@@ -24,7 +24,7 @@ SLANG ?= slang
 
 .PHONY: all lint test elab formal model synth synth-units equiv pnr gls clean coverage mutants
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(BUILDS))
-.PHONY: lint-tm elab-tm synth-tm
+.PHONY: lint-tm elab-tm synth-tm equiv-adapter equiv-tm gls-adapter gls-tm
 
 all: lint test elab
 
@@ -84,7 +84,7 @@ synth-spare_off synth-ctrl_off: synth-%:
 	$(SYNTH) $(BUILD_DIR)/synth-$* $(PARAMS_$*)
 
 synth-tm:
-	$(SYNTH) $(BUILD_DIR)/synth-tm $(SYNTH_TM)
+	$(SYNTH) $(BUILD_DIR)/synth-tm $(SYNTH_TM) $(SYNTH_STAGES)
 
 # Cells, flops and area by unit (units.rpt) of the adapter's default build and of the traffic
 # manager
@@ -92,20 +92,38 @@ synth-units:
 	$(SYNTH) $(BUILD_DIR)/synth-units $(SYNTH_UNITS)
 	$(SYNTH) $(BUILD_DIR)/synth-units-tm $(SYNTH_UNITS) $(SYNTH_TM)
 
-# Equivalence of a netlist against the RTL, outside CI. NETLIST may name a routed netlist.
+# Equivalence of netlists against the RTL, outside CI: the adapter's default build and the
+# traffic manager. NETLIST and TM_NETLIST may name routed netlists.
 NETLIST ?= $(BUILD_DIR)/synth/$(TOP).v
 EQUIV_DIR ?= $(BUILD_DIR)/equiv/$(basename $(notdir $(NETLIST)))
+TM_NETLIST ?= $(BUILD_DIR)/synth-tm/$(TM_TOP).v
+TM_EQUIV_DIR ?= $(BUILD_DIR)/equiv/$(basename $(notdir $(TM_NETLIST)))
 
-equiv: $(BUILD_DIR)/synth/reference.v
+equiv: equiv-adapter equiv-tm
+
+equiv-adapter: $(BUILD_DIR)/synth/reference.v
 	$(EQUIV) $(NETLIST) $(BUILD_DIR)/synth $(EQUIV_DIR)
+
+equiv-tm: $(BUILD_DIR)/synth-tm/reference.v
+	$(EQUIV_TM) $(TM_NETLIST) $(BUILD_DIR)/synth-tm $(TM_EQUIV_DIR)
 
 $(BUILD_DIR)/synth/reference.v:
 	$(MAKE) synth-default
 
-# Gate-level runs on the synthesized netlist of the default build (outside CI)
-gls: synth-default
+$(BUILD_DIR)/synth-tm/reference.v:
+	$(MAKE) synth-tm
+
+# Gate-level runs on the synthesized netlists of the adapter's default build and of the
+# traffic manager (outside CI)
+gls: gls-adapter gls-tm
+
+gls-adapter: synth-default
 	$(MAKE) -C dv -f gls.mk NETLIST=$(abspath $(BUILD_DIR))/synth/kor_d2d_adapter.v \
 		GLS_BUILD=$(abspath $(BUILD_DIR))/gls
+
+gls-tm: synth-tm
+	$(MAKE) -C dv -f tm_gls.mk TM_NETLIST=$(abspath $(BUILD_DIR))/synth-tm/kor_tm.v \
+		TM_GLS_BUILD=$(abspath $(BUILD_DIR))/gls-tm
 
 # Layout of the synthesized netlist, and its routed netlist for the equivalence check
 pnr: synth-default

@@ -558,7 +558,9 @@ module kor_tm_tb_top #(
 
 endmodule
 
-// Cover points read the units' own signals, so they are bound into the manager
+// Cover points read the units' own signals, so they are bound into the manager. The netlist
+// has none of them, so the gate-level runs leave the points out.
+`ifndef KOR_TM_NETLIST
 bind kor_tm kor_tm_tb_cover u_tb_cover (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -611,3 +613,4 @@ bind kor_tm kor_tm_tb_cover u_tb_cover (
     .prefetch_valid    (u_buf_mgr.prefetch_valid),
     .free_count        (u_buf_mgr.free_count)
 );
+`endif

@@ -24,7 +24,7 @@ SLANG ?= slang
 
 .PHONY: all lint test elab formal model synth synth-units equiv pnr gls clean coverage mutants
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(BUILDS))
-.PHONY: lint-tm elab-tm synth-tm equiv-adapter equiv-tm gls-adapter gls-tm
+.PHONY: lint-tm elab-tm synth-tm equiv-adapter equiv-tm gls-adapter gls-tm pnr-adapter pnr-tm
 
 all: lint test elab
 
@@ -125,12 +125,20 @@ gls-tm: synth-tm
 	$(MAKE) -C dv -f tm_gls.mk TM_NETLIST=$(abspath $(BUILD_DIR))/synth-tm/kor_tm.v \
 		TM_GLS_BUILD=$(abspath $(BUILD_DIR))/gls-tm
 
-# Layout of the synthesized netlist, and its routed netlist for the equivalence check
-pnr: synth-default
+# Layout of each synthesized netlist, and its routed netlist for the equivalence check
+pnr: pnr-adapter pnr-tm
+
+pnr-adapter: synth-default
 	mkdir -p $(PNR_DIR)
 	$(PNR_FLOW) $(PNR_TARGET)
 	cp $(PNR_RESULTS)/6_final.v $(PNR_DIR)/$(TOP)_routed.v
 	$(PNR_CHECK) $(PNR_DIR)
+
+pnr-tm: synth-tm
+	mkdir -p $(PNR_TM_DIR)
+	$(PNR_TM_FLOW) $(PNR_TARGET)
+	cp $(PNR_TM_RESULTS)/6_final.v $(PNR_TM_DIR)/$(TM_TOP)_routed.v
+	$(PNR_CHECK) $(PNR_TM_DIR) $(TM_TOP)
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -234,7 +234,9 @@ Events that meet on one list
 
 The queue manager computes each list's head, tail and cell count from all that happens to
 it in a cycle. The reader starts at most one cell per cycle, the walker at most one, and
-each port appends at most one.
+each port appends at most one. The reader never starts a cell of a queue in the cycle in
+which that queue is relinked, because the port's scheduler offers no choice while its
+flush is in progress. A relink therefore moves the queue from its registered head.
 
 +--------------------------------------------+--------------------------------------------------+
 | Events in one cycle                        | Outcome                                          |
@@ -254,9 +256,6 @@ each port appends at most one.
 | A flush relinks a queue, and ports append  | Every cell in the queue before the cycle moves to|
 | to it                                      | the discard list. The appended cells stay in the |
 |                                            | queue and become its only cells.                 |
-+--------------------------------------------+--------------------------------------------------+
-| A flush relinks a queue in the cycle the   | The started cell is read and sent. The rest move.|
-| reader starts its head cell                |                                                  |
 +--------------------------------------------+--------------------------------------------------+
 | A relink or a cut cell joins the discard   | The joining cells go behind the tail. The walker |
 | list while the walker starts its only cell | takes the started cell, and the head becomes the |
@@ -428,6 +427,13 @@ The choice of the next cell is registered and made while the current one is read
 may not yet see the charge of the current cell's last unit. The holder can then send one
 cell more in its turn, and the overdraw carries over in its negative deficit. Strict
 queues are not charged.
+
+Every deficit stays between -16,511 and 16,511 bytes, because a queue is named only with a
+deficit of at least 0, is charged at most one unit of 128 bytes more before its cell starts and
+then at most 16,383 bytes (the largest ``MAX_LENGTH``), and a round, whose ``k`` is the smallest
+that works, never takes a deficit above one quantum or above the debt it made up. These values
+and the largest round sum of 16,511 + 255 * 64 * 2^8 bytes fit the 24-bit signed deficit with no
+overflow.
 
 Scheduling is non-preemptive: a cell, once started, is read to its end. The order of cells
 between queues is the scheduler's. A backlogged DRR queue receives its weight's share of

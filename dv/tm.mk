@@ -8,7 +8,9 @@ TM_TOP := kor_tm_tb_top
 
 # Runs: name, test module, test name filter, and optionally the top, its parameters and the
 # environment. The longest runs come first so that they start first under make -j.
-TM_RUNS := tm_fair tm_lossless tm_lossless64 tm_lossless1 tm_pair tm_traffic tm_review2 tm_review4 tm_rate tm_threshold \
+TM_RUNS := tm_drrpause tm_drrpause1 tm_drrpause2 tm_drrpause3 tm_review10 tm_drrjit tm_drrpause4 \
+	tm_fair tm_lossless tm_lossless64 tm_lossless1 tm_pair tm_traffic tm_review2 tm_review4 tm_rate \
+	tm_threshold \
 	tm_isolation tm_latency tm_exhaust tm_lossyfill tm_backlog tm_review3 tm_review7 \
 	tm_review9 tm_extra tm_cover tm_weight0 tm_enable tm_config tm_cut tm_reset tm_regs tm_exhaustwait
 
@@ -69,7 +71,9 @@ tm_review9_MODULE := test_tm_review
 tm_review9_FILTER := test_tm9_
 tm_reset_MODULE := test_tm_reset
 tm_extra_MODULE := test_tm_extra
-tm_cover_MODULE := test_tm_cover
+TM_RUNS := tm_drrpause tm_drrpause1 tm_drrpause2 tm_drrpause3 tm_review10 tm_drrjit tm_drrpause4 \
+	tm_fair tm_lossless tm_lossless64 tm_lossless1 tm_pair tm_traffic tm_review2 tm_review4 tm_rate \
+	tm_threshold \
 
 .PHONY: tm-sim $(TM_RUNS)
 

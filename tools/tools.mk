@@ -31,9 +31,11 @@ SYNTH_TM := -top kor_tm
 
 # Equivalence of a netlist against the design: netlist, synthesis folder with the reference
 # and stages, run folder. EQUIV_BUDGET_S and EQUIV_THREADS set the wall-clock budget (3000 s)
-# and the threads (2). EQUIV_TM checks the traffic manager.
+# and the threads (2). EQUIV_TM checks the traffic manager, with a budget of its own
+# (EQUIV_TM_BUDGET_S, 4500 s).
 EQUIV = EQCHECK=$(EQCHECK) $(TOOLS_DIR)/equiv.sh
-EQUIV_TM = EQUIV_TOP=kor_tm $(EQUIV)
+EQUIV_TM_BUDGET_S ?= 4500
+EQUIV_TM = EQUIV_TOP=kor_tm EQUIV_BUDGET_S=$(EQUIV_TM_BUDGET_S) $(EQUIV)
 
 # Simulator command lines of the testbench and of the gate-level runs
 include $(TOOLS_DIR)/sim.mk

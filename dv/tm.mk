@@ -71,9 +71,21 @@ tm_review9_MODULE := test_tm_review
 tm_review9_FILTER := test_tm9_
 tm_reset_MODULE := test_tm_reset
 tm_extra_MODULE := test_tm_extra
-TM_RUNS := tm_drrpause tm_drrpause1 tm_drrpause2 tm_drrpause3 tm_review10 tm_drrjit tm_drrpause4 \
-	tm_fair tm_lossless tm_lossless64 tm_lossless1 tm_pair tm_traffic tm_review2 tm_review4 tm_rate \
-	tm_threshold \
+tm_cover_MODULE := test_tm_cover
+tm_review10_MODULE := test_tm_drr_pause
+tm_review10_FILTER := test_tm10_
+tm_drrpause_MODULE := test_tm_drr_pause
+tm_drrpause_FILTER := test_pause_pulses_short_1_2_4_8|test_pause_pulses_short_2_3_5
+tm_drrpause1_MODULE := test_tm_drr_pause
+tm_drrpause1_FILTER := test_pause_pulses_random_1_2_4_8
+tm_drrpause2_MODULE := test_tm_drr_pause
+tm_drrpause2_FILTER := test_pause_pulses_random_2_3_5
+tm_drrpause3_MODULE := test_tm_drr_pause
+tm_drrpause3_FILTER := test_pause_pulses_random_1_1_1_1
+tm_drrpause4_MODULE := test_tm_drr_pause
+tm_drrpause4_FILTER := test_pause_pulses_short_1_1_1_1
+tm_drrjit_MODULE := test_tm_drr_pause
+tm_drrjit_FILTER := test_just_in_time
 
 .PHONY: tm-sim $(TM_RUNS)
 

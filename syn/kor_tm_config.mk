@@ -15,9 +15,12 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Data banks, placed by the flow
+# Each bank brings its 525 pins out on one 84 um edge. With a halo of 2 um the placer once
+# stacked them in three rows with pin edges 2 um apart, and global routing could not get the
+# nets out of those channels, so the halo is 5 um.
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef
 export ADDITIONAL_LIBS = $(LIB_DIR)/fakeram7_256x256.lib
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = 5 5
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan and placement

@@ -8,9 +8,11 @@ TM_TOP := kor_tm_tb_top
 
 # Runs: name, test module, test name filter, and optionally the top, its parameters and the
 # environment. The longest runs come first so that they start first under make -j.
-TM_RUNS := tm_fair tm_lossless tm_pair tm_traffic tm_review2 tm_review4 tm_rate tm_threshold \
+TM_RUNS := tm_drrpause tm_drrpause1 tm_drrpause2 tm_drrpause3 tm_review10 tm_drrjit tm_drrpause4 \
+	tm_fair tm_lossless tm_lossless64 tm_lossless1 tm_pair tm_traffic tm_review2 tm_review4 tm_rate \
+	tm_threshold \
 	tm_isolation tm_latency tm_exhaust tm_lossyfill tm_backlog tm_review3 tm_review7 \
-	tm_review9 tm_extra tm_weight0 tm_enable tm_config tm_cut tm_reset tm_regs
+	tm_review9 tm_extra tm_cover tm_weight0 tm_enable tm_config tm_cut tm_reset tm_regs tm_exhaustwait
 
 tm_rate_MODULE := test_tm_targets
 tm_rate_FILTER := test_rate
@@ -22,6 +24,14 @@ tm_latency_MODULE := test_tm_targets
 tm_latency_FILTER := test_latency
 tm_lossless_MODULE := test_tm_targets
 tm_lossless_FILTER := test_lossless
+tm_lossless64_MODULE := test_tm_targets
+tm_lossless64_FILTER := test_lossless
+tm_lossless64_PARAMS := PAUSE_RESPONSE=64
+tm_lossless64_ENV := TM_PAUSE_RESPONSE=64
+tm_lossless1_MODULE := test_tm_targets
+tm_lossless1_FILTER := test_lossless
+tm_lossless1_PARAMS := PAUSE_RESPONSE=1
+tm_lossless1_ENV := TM_PAUSE_RESPONSE=1
 tm_isolation_MODULE := test_tm_targets
 tm_isolation_FILTER := test_isolation
 tm_threshold_MODULE := test_tm_targets
@@ -36,6 +46,8 @@ tm_cut_MODULE := test_tm_errors
 tm_cut_FILTER := test_length_cut
 tm_exhaust_MODULE := test_tm_errors
 tm_exhaust_FILTER := test_pause_ignored
+tm_exhaustwait_MODULE := test_tm_errors
+tm_exhaustwait_FILTER := test_pause_behind_exhausted_headroom
 tm_lossyfill_MODULE := test_tm_errors
 tm_lossyfill_FILTER := test_lossy_fill
 tm_backlog_MODULE := test_tm_errors
@@ -50,12 +62,18 @@ tm_review3_MODULE := test_tm_review
 tm_review3_FILTER := test_tm3_
 tm_review4_MODULE := test_tm_review
 tm_review4_FILTER := test_tm4_
+# A flush that never ends would otherwise run to the default watchdog of 4,000,000 cycles.
+# The four tests take about 18,000 cycles together.
+tm_review4_ENV := TM_CYCLE_LIMIT=200000
 tm_review7_MODULE := test_tm_review
 tm_review7_FILTER := test_tm7_
 tm_review9_MODULE := test_tm_review
 tm_review9_FILTER := test_tm9_
 tm_reset_MODULE := test_tm_reset
 tm_extra_MODULE := test_tm_extra
+TM_RUNS := tm_drrpause tm_drrpause1 tm_drrpause2 tm_drrpause3 tm_review10 tm_drrjit tm_drrpause4 \
+	tm_fair tm_lossless tm_lossless64 tm_lossless1 tm_pair tm_traffic tm_review2 tm_review4 tm_rate \
+	tm_threshold \
 
 .PHONY: tm-sim $(TM_RUNS)
 

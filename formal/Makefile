@@ -30,8 +30,12 @@ PROOFS := \
 	tm_buf_mgr-cover \
 	tm_egress-prove \
 	tm_egress-cover \
+	tm_qmgr-prove \
+	tm_qmgr-cover \
 	tm_sched-port0 \
 	tm_sched-port1 \
+	tm_sched-bound0 \
+	tm_sched-bound1 \
 	tm_sched-cover
 
 # ABC can hang with a long TMPDIR when TERM is unset, as it is in CI, so keep it short.

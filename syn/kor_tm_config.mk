@@ -24,8 +24,9 @@ export MACRO_PLACE_HALO = 5 5
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan and placement
-# The unit records and their 1,024-way lookups are dense in wires. At 40% utilization global
-# routing was left with about 17,000 tracks of overflow, so the core is made larger.
+# The unit records and their 1,024-way lookups are dense in wires. At 40% utilization and a
+# halo of 2 um global routing was left with about 17,000 tracks of overflow. A larger core or
+# the wider halo each cleared it, and both are kept.
 export CORE_UTILIZATION = 33
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2

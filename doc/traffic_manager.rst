@@ -699,9 +699,9 @@ Fairness                                        Each DRR queue within 2% of its 
 Latency                                         At most 16 cycles from the acceptance of a 64-byte      ``tm_latency``
                                                 cell's last beat to its first beat at the egress,
                                                 empty buffer
-Lossless                                        No lossless cell dropped and no ``tready`` hold         ``tm_lossless``
-                                                under 2:1 incast with the egress paused for 10,000
-                                                cycles, pipeline at its full ``PAUSE_RESPONSE``,
+Lossless                                        No lossless cell dropped and no ``tready`` hold         ``tm_lossless``,
+                                                under 2:1 incast with the egress paused for 10,000      ``tm_lossless64``,
+                                                cycles, pipeline at its full ``PAUSE_RESPONSE``,        ``tm_lossless1``
                                                 headroom ``H``
 Isolation                                       With one egress port stalled, or one priority           ``tm_isolation``
                                                 paused, the other port keeps its full rate for its
@@ -710,5 +710,6 @@ Isolation                                       With one egress port stalled, or
 Dynamic threshold                               One congested lossy queue settles within one            ``tm_threshold``
                                                 maximum cell of alpha / (1 + alpha) of the shared
                                                 pool
-Clock                                           400 MHz at the ASAP7 slow corner, whole block           ``make synth``
+Clock                                           400 MHz at the ASAP7 slow corner, whole block,          ``make synth``,
+                                                synthesis and layout                                    ``make pnr-tm``
 ==============================================  ======================================================  ==============

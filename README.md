@@ -16,7 +16,7 @@ Korea-D2D joins the core die of a switch to a SerDes I/O die over 18 physical la
              +--------------------------------------------------------------------------------+
 ```
 
-This repository holds the adapter, released as 1.0, and its companion, the shared-buffer traffic manager `kor_tm` that feeds the adapter's two cell ports (see [Traffic manager](#traffic-manager)). Everything up to that section describes the adapter.
+This repository holds the adapter and its companion, the shared-buffer traffic manager `kor_tm` that feeds the adapter's two cell ports (see [Traffic manager](#traffic-manager)). This is release 1.1: the adapter is as it was released in 1.0, and the traffic manager is new. Everything up to that section describes the adapter.
 
 The specification is [doc/interface.rst](doc/interface.rst). The design review record is [doc/design_review.rst](doc/design_review.rst), and the protocol models are described in [doc/protocol_models.rst](doc/protocol_models.rst).
 
@@ -44,13 +44,13 @@ The RTL is in `rtl/`. `rtl/kor_d2d_adapter.f` lists the design sources of every 
 | `make elab` | Synthesis lint of every build and of `kor_tm`: no latch, loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of ordering, ownership and credit bounds in both blocks |
 | `make mutants` | The table of 60 one-line RTL faults in `dv/mutants` (30 per block), each run against its test |
-| `make coverage` | Every top-level test under Verilator with line and branch coverage of the RTL (at least 90% of each) and the adapter's cover points (every one hit), for each block |
+| `make coverage` | Every top-level test under Verilator with line and branch coverage of the RTL (at least 90% of each) and the cover points of the test plan (every one hit), for each block |
 | `make model` | The Murphi protocol models (outside CI) |
 | `make synth` | Synthesis of every build and of `kor_tm` for ASAP7 at 400 MHz, slow corner (outside CI) |
 | `make synth-units` | Cells, flops and area by unit, of the adapter's default build and of `kor_tm` (outside CI) |
-| `make pnr` | Synthesis and layout of the default build under OpenROAD-flow-scripts at the WC and BC corners, with a check of the flow's reports (outside CI) |
-| `make equiv` | Equivalence of the synthesized netlist with the RTL, or of another netlist with `NETLIST=...`, such as `build/pnr/kor_d2d_adapter_routed.v` after `make pnr` (outside CI) |
-| `make gls` | Synthesis, then the bring-up, traffic and X-start tests with adapter A as the netlist (outside CI) |
+| `make pnr` | Synthesis and layout of the adapter's default build (`make pnr-adapter`) and of `kor_tm` (`make pnr-tm`) under OpenROAD-flow-scripts at the WC and BC corners, with a check of the flow's reports (outside CI) |
+| `make equiv` | Equivalence of the synthesized netlists of the adapter and of `kor_tm` with the RTL, or of other netlists with `NETLIST=...` and `TM_NETLIST=...`, such as `build/pnr/kor_d2d_adapter_routed.v` and `build/pnr-tm/kor_tm_routed.v` after `make pnr` (outside CI) |
+| `make gls` | Synthesis, then the bring-up, traffic and X-start tests with adapter A as the netlist, and the same three with `kor_tm` as the netlist (outside CI) |
 
 `bash .ci/run` installs the Python packages and runs `make lint test elab formal mutants coverage`.
 
@@ -127,13 +127,13 @@ The traffic manager, `kor_tm`, is the adapter's companion and a second top level
  admission and accounting (PG and queue counters, thresholds, pause_out)      APB registers, irq
 ```
 
-The specification is [doc/traffic_manager.rst](doc/traffic_manager.rst), and its review findings are rows TM1 to TM9 of [doc/design_review.rst](doc/design_review.rst).
+The specification is [doc/traffic_manager.rst](doc/traffic_manager.rst). The findings of the plan's review are rows TM1 to TM9 of [doc/design_review.rst](doc/design_review.rst), and those of a code review of the built block rows TM10 to TM16.
 
 ### Features
 
 - Two 512-bit AXI4-Stream ingress ports and two egress ports, one beat per cycle each at 400 MHz, cells of 1 byte to a programmable maximum (9,216 bytes by default). Longer cells are cut, counted and thrown away.
 - One shared buffer of 1,024 units of 128 bytes in four single-port banks (16 `fakeram7_256x256` in synthesis), with the unit records and lists in flops so that the reader follows a cell one unit per cycle.
-- 16 queues (egress port and priority) with strict priority and byte-granular deficit round robin (quanta of 64 bytes times the weight, negative deficit carried over), `pause_in` per queue, port enable and a flush command whose discard walker frees units without a buffer read.
+- 16 queues (egress port and priority) with strict priority and byte-granular deficit round robin (quanta of 64 bytes times the weight, negative deficit carried over, kept while a queue is paused), `pause_in` per queue, port enable and a flush command whose discard walker frees units without a buffer read.
 - Admission per priority group (ingress port and priority) with a guaranteed minimum, a shared pool with dynamic thresholds (alpha from 1/16 to 8) per PG and per queue, a reserve, and for lossless PGs XOFF and XON with hysteresis and a headroom pool sized by the specification's formula.
 - APB3 registers with per-PG and per-queue counters (48-bit byte counters read through a shadow), watermarks and interrupts, and a C header in `sw/kor_tm_regs.h`.
 
@@ -152,19 +152,29 @@ The figures come from the traffic manager's own testbench at seed 1, except wher
 | Same while the discard walker frees a flush of the other port | one beat per cycle | 1.0000 beats per cycle for every length | `make -C dv tm_rate` |
 | Egress rate, both ports together, the same lengths | at least 64 bytes per cycle | 64.00 (64 bytes), 65.00 (65), 128.00 (128), 64.50 (129), 126.80 (9,216) and 126.03 (random) bytes per cycle | `make -C dv tm_rate` |
 | DRR shares over 10,000 cells, every DRR queue of the port backlogged | each within 2% of its weight share | worst 0.00% at 1:1, 0.02% at 1:3, 0.20% at 1:2:4:8 and 0.04% beside a strict queue, over 64-byte and random cells | `make -C dv tm_fair` |
+| DRR under pause: weights 1 and 8, 9,216-byte cells, the weight-1 queue paused 20 cycles as each of its cells ends, 800 cells (10,000 would take 1.4 million cycles) | weight 8 within 2% of 8/9, weight 1 at most 1/9 + 0.02 | 0.8912 and 0.1087 (0.5000 and 0.5000 before the scheduler kept a paused queue's deficit) | `make -C dv tm_review10` |
+| DRR under random `pause_in` pulses on one queue (10, 30 and 60% of cycles), weights 1:2:4:8, 2:3:5 and 1:1:1:1, 64-byte and random cells, 10,000 cells each | every queue not paused at least its weight share less 0.02 | all 18 cases pass, smallest margin +0.0009, the paused queue always below its own share | `make -C dv tm_drrpause tm_drrpause1 tm_drrpause2 tm_drrpause3 tm_drrpause4` |
+| A queue whose cells arrive just in time against a backlogged one, 10,000 cells | at most its weight share plus 0.02 | 0.1066 against 0.1111 (1:8, 64-byte cells against 1,024-byte), 0.2153 against 0.2500 (1:3, random cells) | `make -C dv tm_drrjit` |
 | Latency from the last beat of a 64-byte cell to its first egress beat, empty buffer | at most 16 cycles | 7 cycles (worst of 120 cells) | `make -C dv tm_latency` |
-| 2:1 lossless incast, egress paused for 10,000 cycles, pipelines at their full `PAUSE_RESPONSE`, headroom set to the formula (112 units) | no lossless cell dropped, no `tready` hold | none dropped, no hold, at most 104 of 112 headroom units used per PG | `make -C dv tm_lossless` |
+| 2:1 lossless incast, egress paused for 10,000 cycles, pipelines at their full `PAUSE_RESPONSE` (the last cell, of the maximum length, started exactly `PAUSE_RESPONSE` cycles after each rise), headroom set to the formula, at `PAUSE_RESPONSE` 32, 64 and 1 (H = 112, 144 and 81 units) | no lossless cell dropped, no `tready` hold | none dropped, no hold, no exhaustion wait, at most 104 of 112, 136 of 144 and 73 of 81 headroom units used per PG | `make -C dv tm_lossless tm_lossless64 tm_lossless1` |
+| `pause_out` after the beat that completes a unit taking a PG to its threshold (or after the port's wait, for a unit held behind an exhausted PG) | at most 6 cycles | 3 cycles at worst over 1,363 crossings in the 34 runs | every top-level run (`kor_tm_checker` line of each `sim.log`) |
 | Isolation: egress 1 stalled, and priority 5 of egress 0 paused | the other port at its full rate | 1.0000 beats per cycle on the other port in both cases, only the priorities sending to the stalled port paused | `make -C dv tm_isolation` |
 | Adapter pair, cell class 1 stalled at B's egress | no lossless cell dropped, the other port at full share | none dropped, B's egress 0 at 1.0000 of 64 bytes per cycle, only priority 6 of ingress 0 paused | `make -C dv tm_pair` |
 | One congested lossy queue, alpha codes 2, 4 and 6 | within 72 units (one maximum cell) of alpha / (1 + alpha) of the 528-unit pool | 123 against 105.6, 284 against 264.0, 443 against 422.4 units | `make -C dv tm_threshold` |
-| Top-level tests | every test passes | 54 tests in 23 runs pass | `make test` |
+| Top-level tests | every test passes | 72 tests in 34 runs pass | `make test` |
 | Unit testbenches (queue manager, admission, write side, read side, registers) | every check passes | 5 of 5 pass | `make -C dv unit` |
-| Line and branch coverage of the `kor_tm` RTL over its top-level runs under Verilator | at least 90% each | 99.2% of lines, 98.0% of branches, none excluded (53 tests; the adapter-pair run stays on the simulator) | `make coverage` |
+| Line and branch coverage of the `kor_tm` RTL over its top-level runs under Verilator | at least 90% each | 99.7% of lines (978 of 981), 97.9% of branches (507 of 518) of the `rtl/kor_tm*` files, checkers included, none excluded (69 tests; the adapter-pair run and the runs at other `PAUSE_RESPONSE` values stay on the simulator) | `make coverage` |
+| Cover points of the traffic manager (`dv/README.rst`) | every one hit | 106 of 106 hit, 6 excluded with their reasons | `make coverage` |
 | RTL mutants of the traffic manager (rows 35 to 64) | every row killed or waived | 29 killed, 1 waived (row 38, reason in `dv/mutants/README.rst`) | `make mutants` |
-| Synthesis, ASAP7 slow corner, 2,500 ps | no negative slack | +35.9 ps (ideal clock, no placement), 351,004 cells, 67,762 flops, 93,801 um2 with the 16 macros | `make synth` |
-| Formal proofs (SymbiYosys, k-induction at full size), each property also a concurrent assertion in simulation | | 7 of 7 tasks pass: unit ownership and bank choice of the buffer manager, order and room of the egress FIFO, eligibility of each scheduler's choice | `make formal` |
+| Synthesis, ASAP7 slow corner, 2,500 ps | no negative slack | +31.7 ps (ideal clock, no placement), 354,780 cells, 67,762 flops, 94,171 um2 with the 16 macros | `make synth` |
+| Layout at full size, WC and BC, 2,500 ps | every net routed, no router DRC violation, no negative setup or hold slack | 419,863 of 419,863 nets routed, 0 router violations, worst setup +388.6 ps (WC) and +813.2 ps (BC), worst hold +39.6 ps (WC) and +12.7 ps (BC), no negative total | `make pnr-tm` |
+| Layout size | | 410,556 cells (23,123 of them hold buffers) and 16 macros, core 287,127 um2 at 34.7% utilization, 24 minutes on 4 cores | `make pnr-tm` |
+| Equivalence with the RTL, macros compared at their pins | exit 0 | synthesized netlist: exit 0 in 1,202 s; routed netlist: exit 0 in 1,016 s | `make equiv-tm`, `make equiv-tm TM_NETLIST=build/pnr-tm/kor_tm_routed.v` |
+| Gate-level simulation of the synthesized netlist, zero delay, against the reference model | the bring-up and mixed traffic tests pass | bring-up 2 of 2 and mixed traffic 1 of 1 pass (150 cells per port, 1 to 2,000 bytes, every priority, random `tready` and `pause_in`) | `make gls-tm` |
+| Control outputs of the netlist after reset, from unknown state | every `tready`, `tvalid`, `tlast`, `tuser`, `pause_out`, `pready`, `pslverr` and `irq` known in every cycle | 2,211 cycles checked from the first cycle after reset, none unknown | `make gls-tm` |
+| Formal proofs (SymbiYosys, unbounded), each property also a concurrent assertion in simulation | | 11 of 11 tasks pass: unit ownership and bank choice of the buffer manager, the place of every unit, list counts and cell order of the queue manager (at 3 unit records), order and room of the egress FIFO, and each scheduler's choice, deficit rules and deficit bounds (16,511 bytes either way) | `make formal` |
 
-Synthesis maps the data banks to 16 `fakeram7_256x256` macros. Its slack comes from the same path report as the adapter's (ideal clock, wires from fan-out alone), and the tool's layout estimate gives +18.8 ps on the same netlist. The reader frees a unit one cycle after its read, from registers, to keep the record lookup out of the counter updates.
+Synthesis maps the data banks to 16 `fakeram7_256x256` macros. Its slack comes from the same path report as the adapter's (ideal clock, wires from fan-out alone), and the tool's layout estimate gives +2.2 ps on the same netlist. The layout, which places and sizes the cells, meets 2,500 ps at WC with 388.6 ps to spare. The reader frees a unit one cycle after its read, from registers, to keep the record lookup out of the counter updates, and a flush relinks a queue from its registered head, because the port's scheduler starts no cell while the port is flushed. The layout keeps a 5 um halo round each bank and a 33% utilization, because the unit records' 1,024-way lookups are dense in wires (`syn/kor_tm_config.mk`).
 
 ### Synthesis by unit
 
@@ -173,16 +183,16 @@ Measured by `make synth-units` in the same way as the adapter's table.
 | Unit | Instance | Cells | Flops | Macros | Area (um2) |
 |---|---|---:|---:|---:|---:|
 | Ingress ports | `u_ingress0`, `u_ingress1` | 9,896 | 4,598 |  | 1,942 |
-| Admission and accounting | `u_admit` | 7,513 | 933 |  | 1,075 |
-| Buffer manager | `u_buf_mgr` | 7,482 | 1,107 |  | 977 |
-| Data banks | `u_buffer` | 6,292 | 2 | 16 | 44,774 |
-| Queue manager | `u_qmgr` | 201,390 | 42,718 |  | 29,551 |
-| Schedulers | `u_sched0`, `u_sched1` | 12,963 | 678 |  | 1,522 |
-| Read arbiter | `u_read_arb` | 14,653 | 96 |  | 1,954 |
-| Egress ports | `u_egress0`, `u_egress1` | 25,096 | 8,330 |  | 3,799 |
-| Registers | `u_apb_regs` | 46,595 | 9,300 |  | 6,148 |
-| Top level (logic shared between units) | | 19,124 | | | 2,061 |
-| Total | | 351,004 | 67,762 | 16 | 93,801 |
+| Admission and accounting | `u_admit` | 7,560 | 933 |  | 1,072 |
+| Buffer manager | `u_buf_mgr` | 7,391 | 1,107 |  | 969 |
+| Data banks | `u_buffer` | 6,335 | 2 | 16 | 44,776 |
+| Queue manager | `u_qmgr` | 203,408 | 42,718 |  | 29,838 |
+| Schedulers | `u_sched0`, `u_sched1` | 12,923 | 678 |  | 1,520 |
+| Read arbiter | `u_read_arb` | 14,992 | 96 |  | 1,983 |
+| Egress ports | `u_egress0`, `u_egress1` | 25,083 | 8,330 |  | 3,800 |
+| Registers | `u_apb_regs` | 46,489 | 9,300 |  | 6,145 |
+| Top level (logic shared between units) | | 20,703 | | | 2,126 |
+| Total | | 354,780 | 67,762 | 16 | 94,171 |
 
 The queue manager holds most of the flops: the records of the 1,024 units (owner, next unit and its meta, next cell and its meta, 42 bits each) sit in flops because the reader follows a cell one unit per cycle, and its lookups are 1,024-way multiplexers.
 
@@ -194,9 +204,13 @@ The queue manager holds most of the flops: the records of the 1,024 units (owner
 - At a late switch, A can send one NOP on the new map stamped with the NAK epoch it already honoured, so B opens a new epoch and A rewinds once more (design review row T3). It costs about one round trip and loses nothing.
 - The protocol models leave out data in the B to A direction, the control class, DRR and the token bucket, slot packing, and combinations of events within one run (`doc/protocol_models.rst`).
 - Half-width traffic has no rate target in the requirements. The test expects at least 95% of 102.4 Gb/s and measures 100%.
-- Traffic manager: it has been synthesized and timed (`make synth`), but not laid out, checked for equivalence or simulated as a netlist. `make pnr`, `make equiv` and `make gls` take the adapter only.
-- Traffic manager: the synthesis margin is thin, +35.9 ps on the path report and +18.8 ps on the tool's layout estimate, with the longest paths in the register block's byte counters and in the start of a cell through to the queue manager's list heads.
-- Traffic manager: the reference model cannot know the cycle of a free, so it checks each drop against bounds of the units held and accepts every outcome between them. No test checks the rule that `pause_out` rises within 6 cycles of a threshold crossing, and the lossless target is only shown at the default `PAUSE_RESPONSE` (the worst-case pipeline of that test needs `PAUSE_RESPONSE` of 3 or more).
+- The adapter's RTL is as released in 1.0, and its layout, equivalence check and gate-level runs were not repeated for release 1.1. Their make targets now also take the traffic manager, and they were checked to give the adapter the same commands and job files as before.
+- Traffic manager: the layout was run with one placement seed and is checked by the router alone, as the adapter's. The macro placer arranges the 16 banks differently for small netlist changes, and at 40% utilization with a 2 um halo one arrangement left about 17,000 tracks of global routing overflow, so the configuration keeps both a 33% utilization and a 5 um halo.
+- Traffic manager: the synthesis margin is thin, +31.7 ps on the path report and +2.2 ps on the tool's layout estimate, on the path from an ingress port's head slot to the admission unit's headroom count. The layout meets with +388.6 ps at WC.
+- Traffic manager: the gate-level runs use zero-delay cells without timing checks, and they are short, because the netlist simulates at about four cycles per second. The bound checkers and cover points do not run at gate level. They were run on the netlist synthesized before the queue manager's record count became a parameter. The netlist of the final RTL has the same cells, flops and slack, and it is the one checked for equivalence. The equivalence check takes 17 to 25 minutes of a 4,500 s budget, and once ran out of a 3,000 s budget on a loaded machine (no answer, counted as a failure).
+- Traffic manager: the reference model cannot know the cycle of a free, so it checks each drop against bounds of the units held and accepts every outcome between them.
+- Traffic manager: the random-delay pipeline of the testbench counts its delay from the registered flag word, so at its largest delay it can start a cell one cycle after the `PAUSE_RESPONSE` limit. The lossless runs use a pipeline that starts its last cell exactly at the limit.
 - Traffic manager: the model pairs an egress cell with the first waiting cell of its queue that has the same data, so tests with cells of a few bytes give each cell a sequence number.
-- Traffic manager: the admission unit's interface does not show each PG's minimum and shared parts, so its testbench sees a unit in the wrong part only through `SHARED_USED` and `HEADROOM_USED`.
-- Traffic manager: the buffer manager's proof follows one unit at a time, and the free counts are shown equal to the bitmap population in simulation only (`formal/README.rst`). DRR shares are measured in simulation, not proven.
+- Traffic manager: the DRR case of review row TM10 runs 800 cells of 9,216 bytes rather than 10,000, which would take 1.4 million cycles.
+- Traffic manager: the buffer manager's proof follows one unit at a time, and the free counts are shown equal to the bitmap population in simulation only. The queue manager's lists are proven at 3 unit records (at 4 the induction was undecided after 19 minutes) and checked at full size in simulation only (`formal/README.rst`). DRR shares are measured in simulation, not proven.
+- Traffic manager: two cover points of the register counters, a 32-bit and a 48-bit counter at its top, are excluded at the top level, because no run can count that far. The register unit testbench reaches both by presetting a counter.

@@ -11,13 +11,14 @@ EQCHECK ?= eqcheck
 # Port views of the ASAP7 macros, read as trusted black boxes
 MACRO_VIEWS := $(sort $(wildcard $(REPO_DIR)/syn/macros/*.sv))
 
-# Elaboration check: latches, loops, undriven and multiply driven nets, of the adapter (ELAB)
-# or of the traffic manager (ELAB_TM). The caller adds parameter overrides (-G NAME=VALUE)
-# and the file list.
+# Elaboration check: latches, loops, undriven and multiply driven nets, of the adapter (ELAB),
+# the traffic manager (ELAB_TM) or the package link (ELAB_PLINK). The caller adds parameter
+# overrides (-G NAME=VALUE) and the file list.
 elab = $(GATESYN) lint --top $(1) --rules chip --no-latches \
 	$(foreach view,$(MACRO_VIEWS),--ours $(view)) --empty-blackboxes
 ELAB = $(call elab,kor_d2d_adapter)
 ELAB_TM = $(call elab,kor_tm)
+ELAB_PLINK = $(call elab,kor_plink)
 
 # Synthesis of the full-size design: script, output folder, overrides. SYNTH_THREADS and
 # SYNTH_EFFORT in the environment override the script's 8 threads and medium effort.

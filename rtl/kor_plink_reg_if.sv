@@ -41,6 +41,9 @@ interface kor_plink_reg_if;
   // RX class buffer events
   logic           place_error;
 
+  // Credit error of the class arbiter, assigned at the top
+  logic           credit_error;
+
   // Link controller status and events
   pl_link_state_e state;
   logic           link_up;
@@ -80,6 +83,7 @@ interface kor_plink_reg_if;
       input rx_crc_reject,
       input rx_fec_reject,
       input place_error,
+      input credit_error,
       input state,
       input link_up,
       input rx_reversed,

@@ -1,5 +1,5 @@
-# Korea-D2D adapter and traffic manager: lint, tests, elaboration check, formal proofs,
-# protocol models, synthesis, layout and gate-level simulation
+# Korea-D2D adapter, traffic manager and package link: lint, tests, elaboration check, formal
+# proofs, protocol models, synthesis, layout and gate-level simulation
 
 include tools/tools.mk
 include tools/pnr.mk
@@ -8,9 +8,13 @@ TOP := kor_d2d_adapter
 RTL_LIST := rtl/kor_d2d_adapter.f
 CHECKER_LIST := rtl/kor_checkers.f
 LINT_WAIVERS := rtl/kor_lint.vlt
+PLINK_LINT_WAIVERS := $(LINT_WAIVERS) rtl/kor_plink_lint.vlt
 TM_TOP := kor_tm
 TM_RTL_LIST := rtl/kor_tm.f
 TM_CHECKER_LIST := rtl/kor_tm_checkers.f
+PLINK_TOP := kor_plink
+PLINK_RTL_LIST := rtl/kor_plink.f
+PLINK_CHECKER_LIST := rtl/kor_plink_checkers.f
 BUILD_DIR ?= build
 
 # Shipped builds and their parameter overrides
@@ -19,16 +23,22 @@ PARAMS_default :=
 PARAMS_spare_off := SPARE_EN=0
 PARAMS_ctrl_off := CTRL_EN=0
 
+# Shipped builds of the package link
+PLINK_BUILDS := plink plink_ctrl_off
+PARAMS_plink :=
+PARAMS_plink_ctrl_off := CTRL_EN=0
+
 VERILATOR ?= verilator
 SLANG ?= slang
 
 .PHONY: all lint test elab formal model synth synth-units equiv pnr gls clean coverage mutants
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(BUILDS))
 .PHONY: lint-tm elab-tm synth-tm equiv-adapter equiv-tm gls-adapter gls-tm pnr-adapter pnr-tm
+.PHONY: $(addprefix lint-,$(PLINK_BUILDS)) $(addprefix elab-,$(PLINK_BUILDS))
 
 all: lint test elab
 
-lint: $(addprefix lint-,$(BUILDS)) lint-tm
+lint: $(addprefix lint-,$(BUILDS)) lint-tm $(addprefix lint-,$(PLINK_BUILDS))
 
 # Lint each build twice: the design alone, and with the bound checkers as simulation reads it
 $(addprefix lint-,$(BUILDS)): lint-%:
@@ -44,16 +54,27 @@ lint-tm:
 		-f $(TM_RTL_LIST) -f $(TM_CHECKER_LIST)
 	$(SLANG) --quiet --top $(TM_TOP) -f $(TM_RTL_LIST) -f $(TM_CHECKER_LIST)
 
+$(addprefix lint-,$(PLINK_BUILDS)): lint-%:
+	$(VERILATOR) --lint-only -Wall --top-module $(PLINK_TOP) $(addprefix -G,$(PARAMS_$*)) \
+		$(PLINK_LINT_WAIVERS) -f $(PLINK_RTL_LIST)
+	$(VERILATOR) --lint-only -Wall --assert --top-module $(PLINK_TOP) $(addprefix -G,$(PARAMS_$*)) \
+		$(PLINK_LINT_WAIVERS) -f $(PLINK_RTL_LIST) -f $(PLINK_CHECKER_LIST)
+	$(SLANG) --quiet --top $(PLINK_TOP) $(addprefix -G ,$(PARAMS_$*)) -f $(PLINK_RTL_LIST) \
+		-f $(PLINK_CHECKER_LIST)
+
 test:
 	$(MAKE) -C dv test
 
-elab: $(addprefix elab-,$(BUILDS)) elab-tm
+elab: $(addprefix elab-,$(BUILDS)) elab-tm $(addprefix elab-,$(PLINK_BUILDS))
 
 $(addprefix elab-,$(BUILDS)): elab-%:
 	$(ELAB) $(addprefix -G ,$(PARAMS_$*)) -f $(RTL_LIST)
 
 elab-tm:
 	$(ELAB_TM) -f $(TM_RTL_LIST)
+
+$(addprefix elab-,$(PLINK_BUILDS)): elab-%:
+	$(ELAB_PLINK) $(addprefix -G ,$(PARAMS_$*)) -f $(PLINK_RTL_LIST)
 
 # Line and branch coverage of the RTL over the top-level runs of each block (COVERAGE_MIN in
 # percent)

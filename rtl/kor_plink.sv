@@ -153,6 +153,7 @@ module kor_plink
   assign arb_link.link_ready = link.link_ready;
   assign arb_link.flush = link.flush;
   assign link.credit_protocol_error = arb_link.credit_protocol_error;
+  assign regs.credit_error = arb_link.credit_protocol_error;
 
   always_comb begin
     arb_regs.cfg = '0;

@@ -14,11 +14,8 @@ package kor_plink_pkg;
   localparam int unsigned PlLaneWidth = PlLaneBytes * 8;
   localparam int unsigned PlBeats = 4;
   localparam int unsigned PlBeatBytes = PlLanes * PlLaneBytes;
-  localparam int unsigned PlBeatWidth = PlBeatBytes * 8;
-  localparam int unsigned PlLaneFlitBytes = PlBeats * PlLaneBytes;
 
   // Flit content: header, payload and CRC-64, in content byte order
-  localparam int unsigned PlFlitBytes = 320;
   localparam int unsigned PlHeaderBytes = 40;
   localparam int unsigned PlHeaderWidth = PlHeaderBytes * 8;
   localparam int unsigned PlPayloadOffset = 40;
@@ -35,7 +32,6 @@ package kor_plink_pkg;
   localparam int unsigned PlCodewords = 8;
   localparam int unsigned PlCodewordSymbols = 40;
   localparam int unsigned PlDataSymbols = 38;
-  localparam int unsigned PlCheckLaneByte = 72;
   localparam logic [8:0] PlFieldPoly = 9'h11D;
 
   // The last beat: lanes 2 and 3 send their content in lane bytes 0 to 11 and check symbols

@@ -296,3 +296,50 @@ TM16  Low       The traffic manager had no named      97 cover points with ``cp_
                 reached.                              a run of directed tests for those     reaches the rest.
                                                       that no other run reaches.
 ====  ========  ====================================  ====================================  ========================================================
+
+Package link
+============
+
+The plan of the package link was reviewed in the same way before design work, by a reviewer
+who had no part in it and saw the requirements, the plan and the adapter's plan for the units
+it reuses. Rows PL1 to PL3 come from that review, and every fix is part of the *Korea-D2D
+package link specification*. Each test named below is a cocotb test of the package link's
+testbench (two ``kor_plink`` instances and the channel model), and the make command after it
+runs the group that contains it.
+
+====  ========  ====================================  ====================================  ========================================================
+Id    Severity  Failing case                          Fix                                   Covered by
+====  ========  ====================================  ====================================  ========================================================
+PL1   High      64-cycle channel, both cell ports     Every header carries the two newest   ``test_request_header_lost``,
+                saturated. Flit 100 from A to B is    requests, numbered so that the        ``test_two_reverse_flits_lost``,
+                uncorrectable, and the B to A flit    sender serves each number once. A     ``test_replay_lost`` and
+                that asks for it is uncorrectable     flit still missing REQUEST_TIMEOUT    ``test_request_at_warm_retrain`` (``make -C dv
+                too. Flit 100 stays marked            cycles after its last request is      plink_pl1``): every byte once and in order, no window
+                requested, so it is never missing     asked for again. The E timer runs     stall after the request header alone is lost, and the
+                again, the timer that ran only while  while any flit between E and the      recovery time of each case printed.
+                a flit was missing never starts, A    frontier is missing and clears the
+                fills its 128-flit window and sends   requested map, and a warm retrain
+                NOPs for good. A lost replay or a     clears it too.
+                request in flight at a warm retrain
+                does the same.
+PL2   High      Weights 7:1, control at 5%, 64-cycle  Cell receive buffers of 512 slots     ``test_fair_7_to_1_loss`` and ``test_fair_1_to_7_loss``
+                channel, 1% of flits                  and a control buffer of 128, and      (``make -C dv plink_fairloss``): each cell class within
+                uncorrectable. Cell 0 runs at about   the sizing rule (rate times credit    2% of its weight share at a 64-cycle channel with 1% of
+                0.83 slots a cycle and needs about    loop plus recovery gap) in the        flits uncorrectable.
+                287 slots to cover the credit loop    specification.
+                and the gap while a lost flit is
+                replayed. With 256 slots it runs out
+                of credit for about 31 slots a loss,
+                DRR gives them to cell 1, and cell 0
+                gets about 79% of the cell slots
+                against 87.5%.
+PL3   High      E waits on an old gap, and flit F     A flit ahead of E whose received bit  ``test_replayed_twice_behind_gap`` (``make -C dv
+                ahead of it is requested twice. F's   is set is a duplicate, and its slots  plink_pl3``), and the assertion ``no_place_received``
+                first replay is placed and its cell   are dropped. No slot is placed for a  of ``kor_plink_retry_rx_checker`` in every run. A
+                1 slot k is read out. The second      received flit, which is asserted. A   protocol error starts a cold restart in
+                copy is still ahead of E, so the      protocol error in the sequence,       ``test_protocol_error_cold_restart`` (``make -C dv
+                rule "0 to 127 ahead is new" places   request or placement state starts a   plink_pl3``).
+                slot k again behind the reader, and   cold restart, because a warm
+                it is delivered a second time after   retrain would keep the faulty state.
+                slot k + 511.
+====  ========  ====================================  ====================================  ========================================================

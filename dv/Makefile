@@ -133,6 +133,7 @@ ctrl0_ENV := KOR_CTRL_EN=0
 
 include $(ROOT)/dv/tm.mk
 include $(ROOT)/dv/unit.mk
+include $(ROOT)/dv/plink.mk
 
 .DEFAULT_GOAL := test
 
@@ -140,13 +141,13 @@ include $(ROOT)/dv/unit.mk
 
 test: model-test unit
 	@$(MAKE) --no-print-directory -k -j$(JOBS) sim; \
-	$(SIM_PYTHON) $(ROOT)/dv/tests/check_results.py --known-fail "$(KNOWN_FAIL)" \
-		$(foreach run,$(TM_RUNS) $(RUNS),$(BUILD)/$(run)/results.xml)
+	$(SIM_PYTHON) $(ROOT)/dv/tests/check_results.py --known-fail "$(KNOWN_FAIL) $(PLINK_KNOWN_FAIL)" \
+		$(foreach run,$(TM_RUNS) $(RUNS) $(PLINK_RUNS),$(BUILD)/$(run)/results.xml)
 
 model-test:
 	cd $(ROOT)/dv/model && PYTHONDONTWRITEBYTECODE=1 $(SIM_PYTHON) -m pytest -q -p no:cacheprovider .
 
-sim: $(TM_RUNS) $(RUNS)
+sim: $(TM_RUNS) $(RUNS) $(PLINK_RUNS)
 
 $(BUILD)/sim.f: $(RTL_LISTS) $(TB_SOURCES)
 	mkdir -p $(BUILD)

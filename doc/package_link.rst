@@ -100,8 +100,9 @@ Reset
 -----
 
 ``rst_n`` is synchronous and must be held low for at least two cycles. While it is low every
-``tready`` and ``tvalid`` output, ``pready``, ``pslverr`` and ``irq`` are low and
-``phy_tx_data`` is zero, so no port takes or offers a transfer. In the first cycle after
+``tready`` and ``tvalid`` output, ``pready``, ``pslverr`` and ``irq`` are low, so no port takes
+or offers a transfer, and ``phy_tx_data`` is zero from the second cycle of reset (it is
+registered). In the first cycle after
 reset every input port may be driven: a cell or control beat offered then waits with
 ``tready`` low until the link is up, an APB access completes normally, and the PHY inputs are
 sampled.
@@ -871,7 +872,9 @@ Register          Bits    Field                   Meaning
                                                   one cycle after the write. Reads 0.
 ``CTRL``          2       ``CLEAR_COUNTERS``      A write of 1 clears every WC register at the end
                                                   of the access cycle. Reads 0.
-``STATUS``        2:0     ``STATE``               Link state, as in Link states
+``STATUS``        2:0     ``STATE``               Link state, as in Link states: 0 disabled,
+                                                  1 training, 2 ready, 3 countdown, 4 flit
+                                                  mode, 5 training for a warm retrain, 7 down
 ``STATUS``        3       ``LINK_UP``             Link up
 ``STATUS``        4       ``RX_REVERSED``         RX lanes found in reversed order
 ``STATUS``        5       ``RX_TRAINED``          RX trained
@@ -1012,6 +1015,24 @@ RX class buffers ``kor_plink_rx_buf``      Placement by index, in-order read, cr
                                            egress
 Registers        ``kor_plink_apb_regs``    APB3 registers, counters, lane statistics, irq
 ================ ========================= =================================================
+
+Memories
+--------
+
+================== =============================================== ====================
+Memory             Contents                                        Wrapper
+================== =============================================== ====================
+Replay payload     128 flits of 4 slots, 512 words of 512 bits,    ``kor_ram_1rw``
+                   word ``4 * (seq mod 128) + k`` for slot ``k``
+Replay descriptors 128 entries of the four 32-bit descriptors      ``kor_ram_1rw``
+Cell buffers       ``RX_CELL_SLOTS`` slots of 512 bits, and their  ``kor_ram_1r1w``
+                   15-bit slot records, for each cell class
+Control buffer     ``RX_CTRL_SLOTS`` slots of 512 bits, its slot   ``kor_ram_1r1w``
+                   records in flops
+================== =============================================== ====================
+
+The payload RAM has one port. A new flit is written in its own flit time and a replay is read
+in its own flit time, so the two never meet. Valid bits of the receive buffers are in flops.
 
 Targets
 -------

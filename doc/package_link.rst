@@ -480,10 +480,10 @@ Training and link control
 -------------------------
 
 Every lane carries training sets until the link is in flit mode. The link controller
-(kor_plink_link_ctrl) sends them, and the deskew (kor_plink_deskew) finds them on the received
+sends them, and the deskew finds them on the received
 lanes, lines the lanes up and reads the lane order. Once both receivers are trained, each side
 counts down and starts sending flits on a set boundary that the partner can predict, so flit 0
-needs no separate framing. The two units talk through kor_plink_train_if.
+needs no separate framing.
 
 A free-running 6-bit word counter in the controller paces the TX. Bits [1:0] give the word of
 the set and bits [5:2] the set index, so a set takes 4 cycles and the index repeats every 64
@@ -500,9 +500,9 @@ A set is four 160-bit words on every lane.
    * - Word
      - Content
    * - 0
-     - Marker, 32'h4B7E_D2C5 repeated five times (PlTsMarker)
+     - Marker, 32'h4B7E_D2C5 repeated five times
    * - 1
-     - Fields (pl_ts_fields_t), below
+     - Fields, below
    * - 2
      - Inverted marker
    * - 3
@@ -594,31 +594,31 @@ Link states
 .. list-table::
    :header-rows: 1
 
-   * - State (regs.state)
+   * - State (``STATUS.STATE``)
      - TX sends
      - Left when
-   * - PlLinkDisabled
+   * - Disabled (0)
      - Zeros
-     - regs.enable is high at a set boundary: training starts
-   * - PlLinkTrain (cold) or PlLinkRetrain (warm)
+     - ``CTRL.ENABLE`` is high at a set boundary: training starts
+   * - Training (1), or 5 for a warm retrain
      - Sets, state training
      - The deskew reports its result: Ready on a pass, Down on a failure
-   * - PlLinkReady
+   * - Ready (2)
      - Sets, state ready
      - Two sets in a row from the partner say ready or countdown: Countdown at the next set
        boundary
-   * - PlLinkCountdown
+   * - Countdown (3)
      - 8 countdown sets, 7 to 0
      - After the set with countdown 0: Flit
-   * - PlLinkFlit
+   * - Flit (4)
      - Flit beats
      - A retrain or cold restart
-   * - PlLinkDown
+   * - Down (7)
      - Sets, state training
      - 2,048 cycles after entry, at a set boundary: training starts again
 
 Every state other than Disabled goes to Train at the next set boundary when a retrain or cold
-restart is requested, and to Disabled when regs.enable is low at a set boundary. Ready,
+restart is requested, and to Disabled when ``CTRL.ENABLE`` is low at a set boundary. Ready,
 Countdown and Flit go to Down when the link is not ready 4,096 cycles after entering the state
 (the partner never got ready). That is reported as a training failure with the lane_fail bits
 of the last training.
@@ -633,7 +633,7 @@ Flit start
 The countdown starts at a set boundary, in the cycle c where the counter reads word 3. The sets
 with countdown 7 to 0 then follow on phy_tx_data. The controller ticks the flit TX in the last
 cycle of the set with countdown 1 and every 4 cycles after that. The flit TX puts beat 0 of a
-flit on its beat output PlTxFlitLatency (5) cycles after the tick, and phy_tx_data is
+flit on its beat output 5 cycles after the tick, and phy_tx_data is
 registered, so beat 0 reaches the lanes 6 cycles after the tick.
 
 .. list-table:: Countdown started in cycle c
@@ -642,7 +642,7 @@ registered, so beat 0 reaches the lanes 6 cycles after the tick.
    * - Cycle
      - Event
    * - c + 1
-     - link.flush, if one side is cold
+     - The flush, if one side is cold
    * - c + 2 to c + 5
      - Set with countdown 7 on phy_tx_data
    * - c + 28
@@ -660,10 +660,10 @@ beat b of every flit is on phy_tx_data in a cycle with counter word b.
 The receiver reads the partner's sets on the aligned lanes. When the first valid countdown set,
 with countdown k, has its word 3 at the aligned output in cycle T, beat 0 of flit 0 is presented
 in cycle T + 4k + 1 with index 0. From then on the beat output is valid in every cycle with index
-0, 1, 2, 3 repeating, and link.rx_flit_mode is high. link.link_ready and regs.link_up are high
+0, 1, 2, 3 repeating, and the receiver is in flit mode. The link is up (``STATUS.LINK_UP``)
 while our TX is in Flit and our receiver is in flit mode.
 
-With a 16-cycle channel and lane skews of 0 to 8 words, link_ready rose 127 to 151 cycles after
+With a 16-cycle channel and lane skews of 0 to 8 words, the link came up 127 to 151 cycles after
 reset on both sides in simulation.
 
 Warm retrain
@@ -680,8 +680,8 @@ A warm retrain is started by any of these:
   retrains, so its sets land there. Beat 0 of lane 0 starts with the header's kind byte, which
   can never equal the marker, so traffic cannot fake a set.
 
-The restart is taken at the next set boundary. link.retrain and regs.ev_retrain pulse one cycle
-later, unless the side is cold. The flit ticked in the last 4 cycles before the restart is not
+The restart is taken at the next set boundary, and a warm one is counted in ``RETRAINS`` and
+raises interrupt bit 3 one cycle later, unless the side is cold. The flit ticked in the last 4 cycles before the restart is not
 sent, and its loss is found by the partner's retry RX from the next-sequence field of the first
 flits after training, as for any lost flit. The retry units keep the sequence numbers, the replay
 RAM, the received map and the credits, and clear the requested map and the request queue.
@@ -689,24 +689,24 @@ RAM, the received map and the credits, and clear the requested map and the reque
 Cold restart
 ~~~~~~~~~~~~
 
-A protocol error (link.tx_protocol_error, rx_protocol_error, place_protocol_error or
-credit_protocol_error) starts a cold restart at the next set boundary instead. A side also
+A protocol error (see Protocol errors) starts a cold restart at the next set boundary instead. A side also
 trains cold after reset. While a side is cold it sends the cold flag in every set, and it stays
 cold until its link is ready.
 
 At the countdown start, a side flushes if it is cold itself or the last set it read from the
-partner had the cold flag. link.flush then pulses for one cycle, in cycle c + 1 above. Because
+partner had the cold flag. The flush then takes place, in cycle c + 1 above. Because
 the partner keeps its flag until its own link is ready, both sides flush, each exactly once per
 bring-up. A cold restart that fails before link_ready flushes again at the next countdown.
 
-regs.ev_cold pulses with every flush except the first one after reset. A side that is reset
-therefore reports no ev_cold, and its partner reports one.
+Every flush except the first one after reset is counted in ``COLD_RESTARTS`` and raises
+interrupt bit 4. A side that is reset therefore reports no cold restart, and its partner
+reports one.
 
 Link down and retry
 ~~~~~~~~~~~~~~~~~~~
 
-A failed training sends the side to PlLinkDown. regs.ev_train_fail pulses, regs.lane_fail shows
-the lanes at fault, and the TX keeps sending sets with state training so that the partner's
+A failed training sends the side to Down (7). Interrupt bit 2 is raised, ``STATUS.LANE_FAIL``
+shows the lanes at fault, and the TX keeps sending sets with state training so that the partner's
 receiver stays trained. A new attempt starts 2,048 cycles later, so a side with a lane that
 never locks reports a failure about every 2,300 cycles. When the lane comes back, the next
 attempt brings the link up.
@@ -714,35 +714,18 @@ attempt brings the link up.
 Enable and reset
 ~~~~~~~~~~~~~~~~
 
-regs.enable is taken at set boundaries, so a disable never cuts a flit. While it is low the TX
-sends zeros, the receiver is held untrained and the state is PlLinkDisabled. Training starts
+``CTRL.ENABLE`` is taken at set boundaries, so a disable never cuts a flit. While it is low the TX
+sends zeros, the receiver is held untrained and the state is Disabled (0). Training starts
 again when it returns, warm unless the side is still cold. In reset phy_tx_data is zero, no beat
 is presented and no tick is given.
 
-Events and status
-~~~~~~~~~~~~~~~~~
+Status
+~~~~~~
 
-.. list-table::
-   :header-rows: 1
-
-   * - Signal
-     - Meaning
-   * - ev_link_up, ev_link_down
-     - link_ready rose or fell
-   * - ev_retrain
-     - A warm retrain started
-   * - ev_cold
-     - A flush other than the first after reset
-   * - ev_train_fail
-     - Training failed, or the partner did not get ready in time
-   * - state
-     - pl_link_state_e as in the state table
-   * - rx_trained
-     - Our receiver is trained
-   * - rx_reversed
-     - The last training found reversed order
-   * - lane_fail
-     - Lanes at fault in the last training, 0 after a pass
+``STATUS`` shows the state, the link, whether our receiver is trained and whether the last
+training found reversed lanes. ``LANE_FAIL`` shows the lanes at fault in the last training and
+is 0 after a pass. Interrupt bits 0 and 1 are raised when the link comes up and goes down, and
+bit 2 when training fails or the partner does not get ready in time.
 
 Flush
 -----

@@ -6,6 +6,8 @@ from kor_plink_model import (CLASS_CTRL, CLASSES, CREDIT_MOD, INDEX_MOD, KIND_DA
                              SLOTS, WINDOW, Header, decode_flit, reserved_bits)
 from kor_plink_link import REQUEST_QUEUE_DEPTH, REQUEST_TIMEOUT, REPLAY_TIMEOUT
 
+FLIT_CYCLES = 4
+
 SIDES = ("A", "B")
 NEVER = float("inf")
 
@@ -90,7 +92,7 @@ def _new_counts() -> dict:
     return dict(tx_new=0, tx_replayed=0, tx_nops=0, rx_accepted=0, rx_rejected=0, rx_new=0,
                 rx_duplicates=0, rx_nops=0, requests_sent=0, re_requests=0, requests_taken=0,
                 request_copies=0, requests_for_acked=0, acks_taken=0, cold_restarts=0,
-                warm_retrains=0)
+                warm_retrains=0, tx_unsent=0)
 
 
 class _SideState:
@@ -114,6 +116,11 @@ class _SideState:
         self.queue_overflow = False
         self.replays_of: dict = {}
         self.last_request_number = 0
+        # unsent flits of warm retrains, and the slot indices skipped over them
+        self.may_skip_flit = False
+        self.unsent: dict = {}
+        self.skipped = [set(), set(), set()]
+        self.held: list = []
         # as a receiver
         self.received_at: dict = {}
         self.expected = 0
@@ -184,13 +191,17 @@ class ProtocolChecker:
                                      and header.next == 1)
         return fresh and header.ack == SEQ_MOD - 1 and not header.req0.valid
 
-    def _infer_restarts(self, flits: list) -> list:
+    def _infer_restarts(self, flits: list, logged: list = ()) -> list:
+        """Restarts from the gaps in each side's flits, leaving out a gap that holds a logged
+        restart."""
         events = []
         last = {}
         for record in flits:
             previous = last.get(record.side)
             if previous is not None and record.cycle - previous > 4:
-                events.append((record.cycle - 1, record.side, self._looks_cold(record.header)))
+                if not any(previous <= restart.cycle <= record.cycle for restart in logged):
+                    events.append((record.cycle - 1, record.side,
+                                   self._looks_cold(record.header)))
             last[record.side] = record.cycle
 
         # Both ends retrain together, so the gaps of the two sides are one event
@@ -228,7 +239,11 @@ class ProtocolChecker:
             if not new:
                 continue
             cls = desc.cls
-            if desc.index != side.indices[cls]:
+            jump = (desc.index - side.indices[cls]) % INDEX_MOD
+            if jump and jump <= self._skip_room(side):
+                side.skipped[cls].update((side.indices[cls] + step) % INDEX_MOD
+                                         for step in range(jump))
+            elif jump:
                 self._fail(record, f"class {cls} index {desc.index}, expected {side.indices[cls]}")
             count = side.credits_seen[cls]
             available = 0 if count is None else (count - desc.index) % INDEX_MOD
@@ -236,6 +251,51 @@ class ProtocolChecker:
                 self._fail(record, f"class {cls} slot {desc.index} sent without credit "
                                    f"(last count {count})")
             side.indices[cls] = (desc.index + 1) % INDEX_MOD
+
+    @staticmethod
+    def _skip_room(side: _SideState) -> int:
+        """Slots that new flits may still jump over for the unsent flits not yet replayed."""
+        return SLOTS * len(side.unsent) - sum(len(skipped) for skipped in side.skipped)
+
+    def _take_unsent(self, record: FlitRecord, header: Header, side: _SideState,
+                     kind: str) -> None:
+        """The flit ticked just before a warm restart is not sent but keeps its sequence
+        number, so the first flit after training may show one more in next (or in seq)."""
+        side.may_skip_flit = False
+        shown = header.seq if kind == "new" else header.next
+        if shown != (side.sent + 1) % SEQ_MOD:
+            return
+        side.seq_to_abs[side.sent % SEQ_MOD] = side.sent
+        side.descs[side.sent] = None
+        side.unsent[side.sent] = record.cycle
+        side.counts["tx_unsent"] += 1
+        side.sent += 1
+
+    def _resolve_unsent(self, record: FlitRecord, header: Header, side: _SideState,
+                        absolute: int) -> None:
+        """The first replay of an unsent flit shows its slots, which must be exactly the
+        indices that later new flits jumped over, or the next indices of their class."""
+        del side.unsent[absolute]
+        side.descs[absolute] = header.encode() >> 160
+        if not any(desc.valid for desc in header.descs):
+            self._fail(record, f"replay of unsent flit {header.seq} without a slot")
+        for desc in header.descs:
+            if not desc.valid or desc.cls >= CLASSES:
+                continue
+            cls = desc.cls
+            if desc.index in side.skipped[cls]:
+                side.skipped[cls].discard(desc.index)
+            elif desc.index == side.indices[cls] and not side.skipped[cls]:
+                side.indices[cls] = (desc.index + 1) % INDEX_MOD
+            else:
+                self._fail(record, f"unsent flit {header.seq} holds class {cls} index "
+                                   f"{desc.index}, which later flits did not leave out")
+        if not side.unsent and any(side.skipped):
+            leftover = {cls: sorted(skipped) for cls, skipped in enumerate(side.skipped)
+                        if skipped}
+            self._fail(record, f"indices {leftover} left out by new flits but held by no "
+                               "unsent flit")
+            side.skipped = [set(), set(), set()]
 
     def _pending_due(self, side: _SideState, cycle: int) -> list:
         acked = side.acked_at(cycle)
@@ -252,6 +312,8 @@ class ProtocolChecker:
         if side.first_after_training and kind != "nop":
             self._fail(record, "first flit after training is not a NOP")
         side.first_after_training = False
+        if side.may_skip_flit:
+            self._take_unsent(record, header, side, kind)
 
         if kind == "nop":
             side.counts["tx_nops"] += 1
@@ -284,6 +346,8 @@ class ProtocolChecker:
             if absolute is None or absolute < side.sent - WINDOW:
                 self._fail(record, f"replay of {header.seq}, a flit never sent")
             else:
+                if absolute in side.unsent:
+                    self._resolve_unsent(record, header, side, absolute)
                 if side.descs[absolute] != header.encode() >> 160:
                     self._fail(record, f"replay of {header.seq} with other descriptors")
                 if absolute < side.acked_at(cycle - self.slack):
@@ -383,8 +447,52 @@ class ProtocolChecker:
                                    f"{cycle - last} cycles")
         side.requested_at[absolute] = cycle
 
+    def _receiver_windows(self, flits: list, restarts: list) -> dict:
+        """For each side and warm restart, the last flit the side sent before it and the
+        first after it. A receiver that loses lock stops taking flits a few cycles before its
+        TX stops, and the log does not show the lock, so flits that reach it around its stop
+        are judged later from its first ack after training."""
+        windows = {name: [] for name in SIDES}
+        for restart in restarts:
+            if restart.cold:
+                continue
+            for name in SIDES:
+                before = [record.cycle for record in flits
+                          if record.side == name and record.cycle <= restart.cycle]
+                after = [record.cycle for record in flits
+                         if record.side == name and record.cycle > restart.cycle]
+                if before:
+                    windows[name].append((max(before), min(after, default=NEVER)))
+        return windows
+
+    def _receiver_verdict(self, receiver: str, arrival: int, windows: dict) -> tuple:
+        for stop, resume in windows[receiver]:
+            if stop - self.slack <= arrival < resume:
+                return ("held" if arrival <= stop + 2 * FLIT_CYCLES else "rejected"), stop
+        return "accepted", None
+
+    def _release_held(self, side: _SideState, header: Header) -> None:
+        """Take the held flits up to the last DATA flit that the first ack after training
+        covers, and count the rest as rejected. Their requests are not taken, because a
+        warm retrain clears the request queue."""
+        expected = side.expected
+        covered = expected + (header.ack + 1 - expected) % SEQ_MOD
+        if covered - expected > WINDOW:
+            covered = expected
+        last = -1
+        for number, (_, record, _, _) in enumerate(side.held):
+            if record.header.kind == KIND_DATA and 0 <= record.absolute < covered:
+                last = number
+        for number, (when, record, held_header, _) in enumerate(side.held):
+            if number <= last:
+                self._arrive(record, held_header, when, requests=False)
+            else:
+                side.counts["rx_rejected"] += 1
+        side.held = []
+
     # Arrival of an accepted flit at the far side
-    def _arrive(self, record: FlitRecord, header: Header, when: int) -> None:
+    def _arrive(self, record: FlitRecord, header: Header, when: int,
+                requests: bool = True) -> None:
         receiver = self.sides[SIDES[1 - SIDES.index(record.side)]]
         receiver.counts["rx_accepted"] += 1
 
@@ -396,7 +504,7 @@ class ProtocolChecker:
             if step:
                 receiver.counts["acks_taken"] += 1
         for request in (header.req1, header.req0):
-            if not request.valid:
+            if not request.valid or not requests:
                 continue
             if not 1 <= (request.number - receiver.last_request_number) % 256 <= 127:
                 receiver.counts["request_copies"] += 1
@@ -432,25 +540,47 @@ class ProtocolChecker:
             receiver.expected += 1
         receiver.expected_moves.append((when, receiver.expected))
 
+    def _check_unsent_replayed(self, flits: list) -> None:
+        """An unsent flit must be asked for and replayed like a lost one, which takes a
+        round trip, or a few request timeouts when the channel loses more."""
+        budget = 4 * self.delay + 3 * self.request_timeout + 256
+        for name, side in self.sides.items():
+            last = max((record.cycle for record in flits if record.side == name), default=0)
+            for absolute, cycle in side.unsent.items():
+                if last - cycle > budget:
+                    self.violations.append(
+                        f"cycle {cycle} side {name}: unsent flit {absolute % SEQ_MOD} of a warm "
+                        f"retrain not replayed by cycle {last}")
+
     def run(self, records: list) -> CheckReport:
         flits = [record for record in records if isinstance(record, FlitRecord)]
         restarts = [record for record in records if isinstance(record, RestartRecord)]
-        if not restarts and self.infer_restarts:
-            restarts = self._infer_restarts(flits)
+        if self.infer_restarts:
+            restarts = sorted(restarts + self._infer_restarts(flits, restarts),
+                              key=lambda restart: restart.cycle)
         events = []
         for record in flits:
             events.append((record.cycle, 1, "send", record))
         for restart in restarts:
             events.append((restart.cycle, 0, "restart", restart))
         events.sort(key=lambda item: (item[0], item[1]))
+        windows = self._receiver_windows(flits, restarts)
 
         arrivals = []
         epoch = 0
         for cycle, _, kind, item in events:
             while arrivals and arrivals[0][0] <= cycle:
                 when, _, record, header, record_epoch = arrivals.pop(0)
-                if record_epoch == epoch:
+                if record_epoch != epoch:
+                    continue
+                receiver = SIDES[1 - SIDES.index(record.side)]
+                verdict, stop = self._receiver_verdict(receiver, when, windows)
+                if verdict == "accepted":
                     self._arrive(record, header, when)
+                elif verdict == "held":
+                    self.sides[receiver].held.append((when, record, header, stop))
+                else:
+                    self.sides[receiver].counts["rx_rejected"] += 1
             if kind == "restart":
                 epoch += 1
                 for side in self.sides.values():
@@ -463,6 +593,7 @@ class ProtocolChecker:
                         side.pending = []
                         side.queue_overflow = False
                         side.retrained_at = cycle
+                        side.may_skip_flit = True
                         side.counts["warm_retrains"] += 1
                     side.first_after_training = True
                 continue
@@ -470,6 +601,8 @@ class ProtocolChecker:
             side = self.sides[record.side]
             other = self.sides[SIDES[1 - SIDES.index(record.side)]]
             header = record.header
+            if side.held and record.cycle > side.held[0][3]:
+                self._release_held(side, header)
             self._check_receiver_fields(record, header, side, other)
             self._check_send(record, header, side, other)
             if header.kind == KIND_DATA:
@@ -484,6 +617,7 @@ class ProtocolChecker:
         for when, _, record, header, record_epoch in arrivals:
             if record_epoch == epoch:
                 self._arrive(record, header, when)
+        self._check_unsent_replayed(flits)
         return CheckReport(self.violations, {name: side.counts for name, side in
                                              self.sides.items()})
 

@@ -488,6 +488,64 @@ def test_checker_restart_lines():
     assert any("not a NOP" in text for text in check(records).violations)
 
 
+def warm_retrain_log():
+    """A sends 0 to 2, retrains warm and leaves 3 unsent, then sends 4 and replays 3 when B
+    asks for it."""
+    credits = [512, 512, 128]
+    return [
+        flit(0, "B", next=0, credits=credits),
+        flit(24, "A", kind=KIND_DATA, seq=0, next=1, credits=credits, descs=cell0(0)),
+        flit(28, "A", kind=KIND_DATA, seq=1, next=2, credits=credits, descs=cell0(1)),
+        flit(32, "A", kind=KIND_DATA, seq=2, next=3, credits=credits, descs=cell0(2)),
+        flit(60, "B", ack=2, next=0, credits=credits),
+        RestartRecord(100, False),
+        flit(120, "B", ack=2, next=0, credits=credits),
+        flit(124, "A", ack=1023, next=4, credits=credits),
+        flit(128, "A", kind=KIND_DATA, seq=4, next=5, credits=credits, descs=cell0(4)),
+        flit(152, "B", ack=2, next=0, credits=credits, req0=Request(1, 1, 3)),
+        flit(180, "A", kind=KIND_DATA, replay=1, seq=3, next=5, credits=credits,
+             descs=cell0(3)),
+        flit(200, "B", ack=4, next=0, credits=credits, req0=Request(1, 1, 3)),
+    ]
+
+
+def test_checker_warm_retrain_unsent_flit():
+    report = check(warm_retrain_log())
+    assert report.ok, report.violations
+    assert report.counts["A"]["tx_unsent"] == 1 and report.counts["A"]["tx_replayed"] == 1
+    assert report.counts["B"]["rx_new"] == 5
+
+    # Only across a warm retrain, and only one flit
+    records = [record for record in warm_retrain_log() if isinstance(record, FlitRecord)]
+    assert any("next 4, expected 3" in text for text in check(records).violations)
+    records = warm_retrain_log()
+    records[7] = flit(124, "A", ack=1023, next=5, credits=[512, 512, 128])
+    assert any("next 5, expected 3" in text for text in check(records).violations)
+
+    # The replay must hold exactly the slots that the flits after it left out
+    records = warm_retrain_log()
+    records[10] = flit(180, "A", kind=KIND_DATA, replay=1, seq=3, next=5,
+                       credits=[512, 512, 128],
+                       descs=[SlotDescriptor(1, 1, 0, 0, 64, 0)] + [SlotDescriptor()] * 3)
+    assert any("left out" in text for text in check(records).violations)
+
+    # and it must come
+    records = warm_retrain_log()[:9]
+    records.append(flit(2000, "A", ack=1023, next=5, credits=[512, 512, 128]))
+    assert any("unsent flit 3 of a warm retrain not replayed" in text
+               for text in check(records).violations)
+
+
+def test_checker_flits_at_a_lock_loss():
+    # B lost lock just before its restart, so 1 and 2 reached it but were not taken
+    records = warm_retrain_log()[:8]
+    records[4] = flit(48, "B", ack=0, next=0, credits=[512, 512, 128])
+    records[6] = flit(120, "B", ack=0, next=0, credits=[512, 512, 128])
+    report = check(records)
+    assert report.ok, report.violations
+    assert report.counts["B"]["rx_new"] == 1 and report.counts["B"]["rx_rejected"] == 2
+
+
 def test_checker_oldest_missing_first():
     credits = [512, 512, 128]
     records = [flit(0, "B", next=0, credits=credits)]

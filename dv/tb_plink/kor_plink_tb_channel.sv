@@ -118,6 +118,7 @@ module kor_plink_tb_channel
   integer log_file;
   bit log_beats;
   logic tx_rst_q;
+  logic tx_live;
   logic [TbPhyBits-1:0] sent_q[3];
   logic [TbPhyBits-1:0] faulted_q[3];
   logic [TbPhyBits-1:0] faulted_flat;
@@ -212,6 +213,10 @@ module kor_plink_tb_channel
 
   final $fclose(log_file);
 
+  // phy_tx_data is registered, so in the first cycle of a reset it still carries the beat
+  // sent before it, and a flit whose last beat falls there reaches the far side whole
+  assign tx_live = tx_rst_n || tx_rst_q;
+
   // Training sets and flit framing
   always_comb begin
     logic [7:0] check;
@@ -227,7 +232,7 @@ module kor_plink_tb_channel
     for (int lane = 0; lane < TbLanes; lane++) begin
       if (tx_data[lane*TbLaneBits+:TbLaneBits] != TbTsMarkerWord) marker_now = 1'b0;
     end
-    flit_now = tx_rst_n && (start_timer == 8'd1 || in_flit);
+    flit_now = tx_live && (start_timer == 8'd1 || in_flit);
     beat_now = start_timer == 8'd1 ? 2'd0 : beat;
     first_beat = flit_now && beat_now == 2'd0 && !marker_now;
     tracked = flit_now && !(beat_now == 2'd0 && marker_now);
@@ -396,7 +401,7 @@ module kor_plink_tb_channel
     recent[2] <= recent[1];
     recent[1] <= recent[0];
     recent[0] <= tx_data[TbLaneBits-1:0];
-    if (!tx_rst_n) begin
+    if (!tx_live) begin
       start_timer <= '0;
       in_flit <= 1'b0;
       beat <= '0;
@@ -414,7 +419,7 @@ module kor_plink_tb_channel
         beat <= '0;
       end
     end
-    if (start_timer == 8'd1 && tx_rst_n) begin
+    if (start_timer == 8'd1 && tx_live) begin
       mode_entries <= mode_entries + 1;
       mode_cycle   <= cycle;
     end

@@ -381,7 +381,9 @@ class PlinkEnv:
         self.ctrl_en = os.environ.get("PLINK_CTRL_EN", "1") != "0"
         self.cell_slots = int(os.environ.get("PLINK_RX_CELL_SLOTS", "512"))
         self.ctrl_slots = int(os.environ.get("PLINK_RX_CTRL_SLOTS", "128"))
-        self.start_cycle = self.cycle()
+        # At time zero Verilator still holds a random counter, because its initial blocks have
+        # not run yet, and no flit can have been logged then
+        self.start_cycle = self.cycle() if get_sim_time() else 0
         limit = os.environ.get("PLINK_CYCLE_LIMIT")
         if limit:
             dut.cycle_limit.value = int(limit)

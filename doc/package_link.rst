@@ -93,7 +93,7 @@ Port                 Dir  Width Description
 The client ports follow the adapter's rules (see the Korea-D2D adapter specification, section
 Ports): any cell length, ``tkeep`` contiguous from byte 0, a control message of any length
 carried in 64-byte slot parts. A port held back because the link is down, or because its class
-has no credit, keeps ``tready`` low. Byte ``n`` of a PHY lane word is bits ``[8n+7:8n]`` of the
+has no credit, keeps ``tready`` low once its ingress is full. Byte ``n`` of a PHY lane word is bits ``[8n+7:8n]`` of the
 lane, and the PHY's own coding and scrambling lie below this interface.
 
 Reset
@@ -103,9 +103,10 @@ Reset
 ``tready`` and ``tvalid`` output, ``pready``, ``pslverr`` and ``irq`` are low, so no port takes
 or offers a transfer, and ``phy_tx_data`` is zero from the second cycle of reset (it is
 registered). In the first cycle after
-reset every input port may be driven: a cell or control beat offered then waits with
-``tready`` low until the link is up, an APB access completes normally, and the PHY inputs are
-sampled.
+reset every input port may be driven: a cell or control beat offered then is taken into its
+ingress, which holds up to three beats of a cell port and two of the control port while the
+link is down (as in the adapter), and waits there until the link is up. Further beats wait
+with ``tready`` low. An APB access completes normally, and the PHY inputs are sampled.
 
 A reset of one ``kor_plink`` alone drops everything it held: its ingress queues, its replay
 entries and its receive buffers. It then trains cold, and its partner, which sees the cold

@@ -244,10 +244,11 @@ module kor_plink_retry_rx
     end
   end
 
-  // Request timer prescaler, half of REQUEST_TIMEOUT
+  // Request timer prescaler, half of REQUEST_TIMEOUT. The count may already be past a value
+  // that software has just lowered, so the tick is taken at or beyond the last count.
   assign tick_half = TickWidth'(regs.request_timeout >> 1);
   assign tick_last = (tick_half == '0) ? '0 : tick_half - 1'b1;
-  assign tick = link.link_ready && (tick_count == tick_last);
+  assign tick = link.link_ready && (tick_count >= tick_last);
 
   always_ff @(posedge clk) begin
     if (!rst_n || link.flush || link.retrain || tick) begin

@@ -110,7 +110,6 @@ module kor_plink_retry_tx
   logic           [        NumReqs-1:0] req_drop;
   logic           [        NumReqs-1:0] req_never;
   pl_req_num_t                          last_number;
-  pl_req_num_t                          last_mid;
   queue_ptr_t                           push_count;
 
   // Payload RAM stream
@@ -328,18 +327,13 @@ module kor_plink_retry_tx
     end
   end
 
-  function automatic logic number_is_new(input pl_req_num_t number, input pl_req_num_t last);
-    pl_req_num_t step;
-    step = number - last;
-    return step != '0 && !step[PlReqNumWidth-1];
-  endfunction
-
+  // Headers arrive in order and the older request is always the one before the newest, so a
+  // number other than the last one taken is new. A window compare on the numbers would take a
+  // request for a copy once the far end had made 128 requests that all got lost.
   always_comb begin
-    req_new[Older] = capture_req[Older].valid &&
-        number_is_new(capture_req[Older].number, last_number);
-    last_mid = req_new[Older] ? capture_req[Older].number : last_number;
-    req_new[Newest] = capture_req[Newest].valid &&
-        number_is_new(capture_req[Newest].number, last_mid);
+    req_new[Newest] = capture_req[Newest].valid && capture_req[Newest].number != last_number;
+    req_new[Older] = req_new[Newest] && capture_req[Older].valid &&
+        capture_req[Older].number != last_number;
   end
 
   // A retrain in the cycle of an evaluation empties the queue first, so the pushes find it free
@@ -360,7 +354,7 @@ module kor_plink_retry_tx
     if (!rst_n || link.flush) begin
       last_number <= '0;
     end else if (evaluate) begin
-      last_number <= req_new[Newest] ? capture_req[Newest].number : last_mid;
+      last_number <= req_new[Newest] ? capture_req[Newest].number : last_number;
     end
   end
 

@@ -229,14 +229,11 @@ module kor_plink_retry_tx_checker
   endfunction
 
   always_comb begin
-    pl_req_num_t step;
     ack_span = capture_ack + 10'd1 - una;
     ack_bad = ack_span > unacked;
     una_after = ack_bad ? una : capture_ack + 10'd1;
-    step = older_number - last_number;
-    older_new = older_valid && step >= 8'd1 && step <= 8'd127;
-    step = newest_number - (older_new ? older_number : last_number);
-    newest_new = newest_valid && step >= 8'd1 && step <= 8'd127;
+    newest_new = newest_valid && newest_number != last_number;
+    older_new = newest_new && older_valid && older_number != last_number;
     older_never = older_new && never_sent(older_seq, una_after, next_seq);
     newest_never = newest_new && never_sent(newest_seq, una_after, next_seq);
     req_bad = older_never || newest_never;

@@ -194,7 +194,9 @@ module kor_plink_link_ctrl
   // register in the word after the last set
   logic tx_tick;
 
-  assign tx_tick = word_last && !restart_now && !timeout_now && enable_q &&
+  // No tick either at the boundary where a disable is taken, so that a disable loses the same
+  // single flit as a restart.
+  assign tx_tick = word_last && !restart_now && !timeout_now && enable_q && regs.enable &&
       (state_q == CtrlFlit || (state_q == CtrlCountdown && ts_countdown_q <= 4'd1));
 
   // Cold restart and flush

@@ -37,7 +37,7 @@ module kor_plink_link_ctrl_checker
       tx_tick |-> word_pos == 2'd3 && (tx_flit || tx_countdown));
   assert property (@(posedge clk) disable iff (!rst_n) tx_tick |=> !tx_tick [* 3]);
   assert property (@(posedge clk) disable iff (!rst_n)
-      tx_flit && tx_tick ##4 !tx_tick |=> !tx_flit);
+      tx_flit && tx_tick ##4 !tx_tick |=> !tx_flit || !enable);
 
   // Flush only at a countdown start while one side is cold
   assert property (@(posedge clk) disable iff (!rst_n) flush |-> $past(

@@ -80,7 +80,7 @@ module kor_plink_flit_rx
   assign credit.rx_count = header_q.credits;
 
   // Events
-  assign regs.rx_flit = accepted;
+  assign regs.rx_flit = valid_q;
   assign regs.rx_crc_reject = valid_q && fec_ok_q && !crc_ok_q;
   assign regs.rx_fec_reject = valid_q && !fec_ok_q;
 

@@ -54,11 +54,11 @@ module kor_plink_flit_rx_checker (
       (credit_valid == accepted && flit_done == rxhdr_valid && rx_accepted == accepted))
   else $error("credit or link verdict differs from the decoded flit");
 
-  // Exactly one event a verdict
+  // Every judged flit counts, and a rejected one names exactly one cause
   event_per_verdict :
-  assert property (@(posedge clk) !rst_n || (rxhdr_valid ? $onehot(
-      {ev_flit, ev_crc_reject, ev_fec_reject}
-  ) : {ev_flit, ev_crc_reject, ev_fec_reject} == '0))
+  assert property (@(posedge clk) !rst_n || (ev_flit == rxhdr_valid && (rxhdr_valid ? $onehot(
+      {accepted, ev_crc_reject, ev_fec_reject}
+  ) : {ev_crc_reject, ev_fec_reject} == '0)))
   else $error("flit RX events disagree with the verdict");
 
   crc_reject_covered :

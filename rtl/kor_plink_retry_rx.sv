@@ -205,10 +205,12 @@ module kor_plink_retry_rx
       .offset(candidate_offset)
   );
 
-  // A search result is used only if nothing else wrote the state in its cycle or in the cycle
+  // A search result is used only if nothing else wrote the maps in its cycle or in the cycle
   // of the request. So the request always matches the state it is made from, without bypass.
-  assign write_event = (rxhdr.valid && rxhdr.accepted) || advance_go || tick || replay_expire ||
-      link.retrain || link.flush;
+  // A timer tick that expires no mark changes only the ages, which the search does not read,
+  // so it must not block requests: at a REQUEST_TIMEOUT of 1 the tick comes every cycle.
+  assign write_event = (rxhdr.valid && rxhdr.accepted) || advance_go || (|expired) ||
+      replay_expire || link.retrain || link.flush;
   assign fire = candidate_valid && carried && !write_event;
   assign candidate_onehot = map_t'(1) << candidate_seq[PositionWidth-1:0];
 

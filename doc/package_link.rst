@@ -338,9 +338,13 @@ one.
 * An ack ``A`` with ``(A + 1 - U) mod 1024 <= (N - U) mod 1024`` frees every entry up to ``A``,
   and ``U`` becomes ``A + 1``. Any other ack acknowledges a flit never sent and is a protocol
   error.
-* The sender keeps the number ``L`` of the last request it took. A valid request whose number
-  ``n`` has ``(n - L) mod 256`` from 1 to 127 is new, and ``L`` becomes ``n``. Any other is a
-  copy already seen and is ignored, so every request number is served at most once.
+* The sender keeps the number ``L`` of the last request it took. Headers arrive in order, and
+  the older request of a header is always the one made just before the newest, so the newest
+  request is new when its number is not ``L``, and the older one when neither number is ``L``.
+  ``L`` then becomes the newest number. Any other request is a copy already seen and is
+  ignored, so every request number is served at most once. (A window compare on the numbers
+  would fail here: once the receiver had made 128 requests that were all lost, the sender
+  would take every new one for an old copy until the numbers wrapped.)
 * A new request for sequence number ``R`` with ``(R - U) mod 1024 < (N - U) mod 1024`` names an
   unacknowledged flit and enters the request queue of 8 entries, in arrival order. If the
   queue is full the request is dropped and counted. A request with ``(U - R) mod 1024`` from 1
@@ -424,7 +428,8 @@ These details of the receiver are seen in the headers it sends and in its counte
   requested mark is cleared at the third tick after the request. A mark therefore expires 257
   to 384 cycles after its request at the default of 256, never earlier than REQUEST_TIMEOUT.
 * The replay timer counts the cycles in a row in which E has not moved while a flit is missing,
-  and clears the requested map in the REPLAY_TIMEOUT-th such cycle.
+  and clears the requested map in the REPLAY_TIMEOUT-th such cycle, after which it counts
+  again from zero.
 * Both timers run only while the link is ready, and a warm retrain restarts them. A warm retrain
   keeps the two newest requests, which go on riding in the headers.
 * The valid slots of a new flit are placed one a cycle in slot order, from the cycle after the
@@ -715,7 +720,9 @@ attempt brings the link up.
 Enable and reset
 ~~~~~~~~~~~~~~~~
 
-``CTRL.ENABLE`` is taken at set boundaries, so a disable never cuts a flit. While it is low the TX
+``CTRL.ENABLE`` is taken at set boundaries, so a disable never cuts a flit. As at a restart,
+the flit ticked in the last 4 cycles before the disable is not sent, and the partner asks for it
+after training. While it is low the TX
 sends zeros, the receiver is held untrained and the state is Disabled (0). Training starts
 again when it returns, warm unless the side is still cold. In reset phy_tx_data is zero, no beat
 is presented and no tick is given.
@@ -817,7 +824,8 @@ Address           Name                    Access  Reset         Description
                                                                 request queue
 0x128             ``REQ_DROPPED``         WC      0             Requests of the far end dropped, because the
                                                                 queue was full or the flit acknowledged
-0x12C             ``REQ_TIMEOUTS``        WC      0             Flits re-requested after ``REQUEST_TIMEOUT``
+0x12C             ``REQ_TIMEOUTS``        WC      0             Request timer ticks that cleared at least
+                                                                one requested mark
 0x130             ``REPLAY_TIMEOUTS``     WC      0             Requested maps cleared after
                                                                 ``REPLAY_TIMEOUT``
 0x134             ``RETRAINS``            WC      0             Warm retrains started

@@ -65,7 +65,7 @@ class ReplaySender:
     def take_request(self, request: Request) -> None:
         if not request.valid:
             return
-        if not 1 <= (request.number - self.last_request) % REQ_NUMBER_MOD <= 127:
+        if request.number == self.last_request:
             self.counts["copies"] += 1
             return
         self.last_request = request.number
@@ -82,7 +82,13 @@ class ReplaySender:
 
     def take_header(self, header: Header) -> None:
         self.take_ack(header.ack)
-        self.take_request(header.req1)
+        # Headers arrive in order, so any number but the last one taken is new, and the older
+        # request is new only when the newest one is
+        if header.req0.valid and header.req0.number == self.last_request:
+            if header.req1.valid:
+                self.counts["copies"] += 1
+        else:
+            self.take_request(header.req1)
         self.take_request(header.req0)
 
     def choose(self, have_slots: bool) -> tuple:

@@ -17,7 +17,18 @@ SET_reset := -e 's/^  RESETS: .*/  RESETS: 1;/'
 
 RUNS := $(addprefix kor_link_,$(LINK_RUNS)) kor_retry_pipe
 
-.PHONY: all clean
+# Package link: the selective replay model per scenario, and the retry RX pipeline
+PLINK_RUNS := replay window retrain reset
+PLINK_SET_replay :=
+PLINK_SET_window := -e 's/^  WINDOW: .*/  WINDOW: 2;/' -e 's/^  SEQ_MOD: .*/  SEQ_MOD: 4;/' \
+  -e 's/^  SEQ_START: .*/  SEQ_START: 2;/'
+PLINK_SET_retrain := $(PLINK_SET_window) -e 's/^  RETRAINS: .*/  RETRAINS: 1;/'
+PLINK_SET_reset := $(PLINK_SET_window) -e 's/^  RESETS: .*/  RESETS: 1;/'
+
+PLINK_MODELS := $(addprefix kor_plink_replay_,$(PLINK_RUNS)) kor_plink_rx_pipe
+RUNS += $(PLINK_MODELS)
+
+.PHONY: all plink clean
 .DELETE_ON_ERROR:
 all: $(addprefix $(BUILD)/,$(addsuffix .result,$(RUNS)))
 	@cat $^
@@ -29,6 +40,15 @@ $(BUILD)/kor_link_%.m: kor_link.m | $(BUILD)
 	sed $(SET_$*) $< > $@
 
 $(BUILD)/kor_retry_pipe.m: kor_retry_pipe.m | $(BUILD)
+	cp $< $@
+
+plink: $(addprefix $(BUILD)/,$(addsuffix .result,$(PLINK_MODELS)))
+	@cat $^
+
+$(BUILD)/kor_plink_replay_%.m: kor_plink_replay.m | $(BUILD)
+	sed -e '' $(PLINK_SET_$*) $< > $@
+
+$(BUILD)/kor_plink_rx_pipe.m: kor_plink_rx_pipe.m | $(BUILD)
 	cp $< $@
 
 $(BUILD)/%.c: $(BUILD)/%.m

@@ -452,6 +452,20 @@ Credit beyond the buffer      The class arbiter, when a credit return exceeds th
                               buffer's depth
 ============================= =============================================================
 
+Protocol models
+~~~~~~~~~~~~~~~
+
+The rules of this section, with placement, credits, a warm retrain and the reset of one side,
+are model-checked in Murphi (see *Protocol models*, section Package link), and so is the map
+pipeline of the retry RX. The models found one fault in the rules as first written: the sender
+took a request as new when its number was 1 to 127 ahead of the last one taken, and a receiver
+whose requests had all been lost 128 times in a row was then ignored until the numbers
+wrapped. The numbering rule of Sending above is the fix. Writing the models also fixed these
+points of the rules: a warm retrain keeps the two newest requests, which go on riding in the
+headers, a queued request for an acknowledged flit is skipped when it reaches the head of the
+queue, and the header of a new DATA flit carries ``next`` equal to its own sequence number
+plus 1.
+
 Slot placement and credits
 --------------------------
 

@@ -1,7 +1,7 @@
 Protocol models
 ===============
 
-The replay, credit and map-switch rules of the link are model-checked in
+The replay, credit and map-switch rules of the adapter's link are model-checked in
 Murphi with rumur, an explicit-state model checker. There are two models. The
 first treats the link as messages between two ends and checks that every byte
 arrives once and in order through losses, map changes, retrains and restarts.
@@ -294,3 +294,296 @@ Writing the models made us settle these rules.
   the pool less the slots still buffered.
 * After a cold flush B delivers the slots still in its buffer, then the cut,
   then A's cells from the first cell whose head had not left the ingress.
+
+Package link
+------------
+
+The selective replay of the package link has two models of its own. The first
+treats both ends as exchanges of flits and checks that every slot is placed and
+delivered once and in order through losses, replays, timer expiries, a warm
+retrain and the reset of one end. The second follows the map pipeline of the
+retry receiver cycle by cycle and checks that it classifies flits, marks them
+and asks for missing ones exactly as the message-level rules do. ``make -C model
+plink`` runs only these, and ``make -C model`` runs them with the adapter's.
+
+Selective replay model
+~~~~~~~~~~~~~~~~~~~~~~
+
+``model/kor_plink_replay.m`` holds two ends, A and B, each with a retry TX, a
+retry RX and one RX buffer per class. A channel each way is a FIFO that
+delivers or loses its oldest flit, and a lost flit is a rejected flit, so its
+header is lost with it. Every flit carries the fresh header of its sender:
+``next_seq``, the ack (E - 1), the two newest requests and the cumulative credit
+count of each class. A carries data to B. B sends NOPs, whose headers carry the
+acks, requests and credits for A's data, and its own TX and RX run the same
+code with nothing to send.
+
+The TX sends a replay whenever its request queue holds a request for an
+unacknowledged flit, and otherwise a new DATA flit or a NOP. A new DATA flit
+takes one slot of a class that has credit, gives it the next index of that
+class and stores it in replay entry ``seq mod WINDOW``. The RX keeps E, the
+frontier, the received and requested maps and the request registers as the
+specification gives them, and places a new flit's slot into entry
+``(base + index) mod DEPTH`` of its class buffer. ``base`` is 0 until a flush.
+Each class reader takes its entries in order whenever it likes and returns one
+credit per slot.
+
+Slots carry their class and index, and a checker bit that tells the streams
+before and after a cold restart apart. The reader of each class compares every
+slot with the next index it expects. Every request the RX makes is put into
+the header of the next flit its end sends, so each header carries at most one
+new request and the newest request is always carried before the next one is
+made.
+
+Both timers may expire at any time their condition holds. ``REQUEST_TIMEOUT``
+clears the requested mark of any one flit that is still missing, and
+``REPLAY_TIMEOUT`` clears the whole requested map while E waits on a missing
+flit. A warm retrain empties both channels and clears both requested maps and
+both request queues. A reset of one end empties that end's buffers and
+restarts its client, flushes the other end's buffers by the rule (slots before
+the first gap kept, later slots dropped, the new stream placed after the kept
+slots, credits restarted at the free space) and restarts both ends' sequence
+numbers, request numbers and slot indices. A TX restarts its credit count at
+0 and learns the free space from the first header after the flush.
+
+The sizes are reduced as follows.
+
+================================  ============  =========================
+Quantity                          Design        Model
+================================  ============  =========================
+Sequence numbers                  1,024         8 (4 in three runs)
+Unacknowledged flits              128           4 (2 in three runs)
+Request numbers                   256           4
+TX request queue                  8             2
+Slots per flit                    4             1
+Classes                           3             2
+RX buffer per class               512 or 128    2 slots
+Slot index and credit count       4,096         4
+Flits in flight each way          about 16      1
+Slots sent                        unbounded     2 of class 0, 1 of class 1
+================================  ============  =========================
+
+Each run starts from the state a lossless run would have left, with the
+sequence numbers two before their wrap (6 of 8, or 2 of 4), the request numbers
+at 2 and the slot indices at 3, so that all of them wrap during the run. A
+reset restarts them at 0 as the rules say. Only differences of request numbers
+enter the rules, so the model keeps every number of a direction relative to
+the last number its TX took. That folds states that would differ only in where
+the numbers stand.
+
+The model checks these properties in every reachable state:
+
+* Every slot is delivered once and in order in its class. After a flush the
+  stream of each class is a prefix of the old stream followed by the new
+  stream from index 0.
+* No slot is placed into a valid entry.
+* No flit is taken as new twice, and every ack covers only flits that the far
+  RX took as new.
+* No ack, request or ``next_seq`` names a flit that was never sent, and no
+  sequence number falls outside the window. Each of these is a protocol error
+  in the design and an error in the model.
+* No credit count lets the TX send more slots than the far buffer holds.
+* The older request in a header is always the one made just before the newest.
+* The replay entries are held exactly by the unacknowledged flits, the
+  requested and received maps are never set together and are empty outside E
+  to the frontier, and the frontier never passes the far TX's ``next_seq``.
+
+Deadlock is checked as the liveness property "every slot delivered and
+acknowledged": from every reachable state some sequence of events leads to a
+state in which every slot has been sent, every flit is acknowledged and every
+class buffer has been read empty. The path may include timer expiries, because
+a lost request is only recovered by ``REQUEST_TIMEOUT``. The ``replay`` and
+``window`` runs have no retrain and no reset, so there the path never uses
+one. "No deadlock" therefore means that the link can always finish its traffic
+through its timers alone, without a retrain. rumur also
+checks that some rule can always fire.
+
+The model runs once per scenario, with the constants set by the Makefile.
+
+===========  ======================================================
+Run          Events
+===========  ======================================================
+``replay``   Losses and timer expiries, window of 4
+``window``   The same with a window of 2, which the three flits fill
+``retrain``  As ``window``, with one warm retrain at any time
+``reset``    As ``window``, with one reset of either end at any time
+===========  ======================================================
+
+Cover properties show that the runs reach the collisions that matter: a
+request dropped on a full queue, a request for an acknowledged flit dropped, a
+queued request skipped after its ack, a copy of a served request ignored,
+both requests of one header new, duplicates both ahead of and behind E, a slot
+placed ahead of an empty entry, a class 1 slot readable while the flit at E
+(class 0) is missing, a full window, and after a reset slots kept, a slot
+beyond a gap dropped and a stream cut.
+
+The model leaves out data from B to A (B sends NOPs only), a third class, the
+holding register and the take phase (a slot is given its index as its flit is
+sent), several slots per flit, flits arriving in the middle of a request's
+pipeline (a request is made as the header is built, so it never names a flit
+received after it was made but before the header left), a protocol error that
+starts a cold restart (every protocol error is a model error instead), more
+than one retrain or reset in a run, the training itself, and the timer values.
+
+Retry RX pipeline model
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``model/kor_plink_rx_pipe.m`` fires one rule per clock cycle. It holds the
+pipeline's registers: E, the frontier, the received and requested maps at
+absolute positions (``seq mod WINDOW``), the request timer age of each
+position, ``advance_go``, the placement count, ``candidate_valid`` and
+``candidate_seq``, ``carried`` and the validity of the two request registers.
+Beside them it keeps a message-level reference RX, which takes each accepted
+flit at once: it classifies it, marks it, moves the frontier and moves E past
+every received flit in the same step.
+
+The inputs of a cycle are the accepted flit, if any (a NOP or a DATA flit,
+with ``seq`` anywhere and ``next_seq`` anywhere up to one past the window), at
+least 4 cycles after the last one, whether the flit TX samples the header, and
+at most one of a request timer tick, a replay timeout and a warm retrain. A
+flush may come in any cycle.
+
+The stages run as the pipeline description gives them:
+
+======  ==========  ============================================  =====================
+Stage   Cycle       Reads                                         Writes at cycle end
+======  ==========  ============================================  =====================
+M       t           E, frontier, received bit of ``seq``          received, requested,
+                                                                  frontier
+P       t+1 to t+2  nothing                                       placement count
+A       t+1         received from E on                            E, received,
+                                                                  requested
+S       every       E, frontier, received, requested              candidate
+R       every       candidate                                     requested, request
+                                                                  registers
+======  ==========  ============================================  =====================
+
+A search result is kept only from a cycle with no map write, and a request
+fires only in a cycle with no map write, so no bypass is modelled and none
+exists. The model counts every request timer tick as a map write. The design
+counts only a tick that clears a mark, because a tick that clears none changes
+only the ages, which the search does not read, and at the smallest
+``REQUEST_TIMEOUT`` the tick comes every cycle. The request timer expires a request on the third tick after it was
+made, as in the design, but the ticks themselves are inputs, and so is the
+replay timeout.
+
+The model checks:
+
+* Stage M gives the reference's verdict (new, duplicate, protocol error) for
+  every flit.
+* Every request names the oldest missing flit that is not requested, in the
+  reference's maps at the time it fires, and fires in a cycle with no other
+  map write.
+* Whenever no advance is pending, E, the frontier and both maps equal the
+  reference's.
+* Placement runs only for a flit the reference took as new and ends before the
+  next flit.
+* The requested and received maps are never set together, both are empty
+  outside E to the frontier, and E is never received outside the advance
+  cycle.
+* A request is replaced as newest only after a header carried it, and dropped
+  as older only after a header carried it as older.
+* From every state the pipeline can reach one where no missing flit is left
+  unrequested (liveness).
+
+To show that the checks can fail, the model was also run with the search
+result kept through a map write. It fails in 495 states: a flit is marked
+received in the cycle after the search and the request then names it.
+
+The model leaves out the payload and descriptors of placement (two slots a
+flit instead of four), request numbers and the sequence numbers of the request
+registers, the tick prescaler and the replay counter, and more than one
+event of tick, replay timeout and retrain in one cycle.
+
+Results of the package link models
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These are the results of ``make -C model plink`` on an 8-thread machine that
+was shared with other jobs at the time. Every run passed, and the five runs
+took 7 minutes 41 seconds with translation and compilation. Time includes the
+liveness check.
+
+===================================  ==========  ========  =======
+Run                                  States      Time (s)  Result
+===================================  ==========  ========  =======
+``kor_plink_replay`` replay           1,473,275        65  passed
+``kor_plink_replay`` window             287,470        12  passed
+``kor_plink_replay`` retrain            574,940        28  passed
+``kor_plink_replay`` reset            1,355,371        72  passed
+``kor_plink_rx_pipe``                    62,656        51  passed
+===================================  ==========  ========  =======
+
+The replay run took 22 seconds on the same machine when it was idle. With a
+window of 4 the retrain run reached 2,946,550 states and the reset run
+4,860,513, and they took up to 192 and 174 seconds under load, so both run at
+the smaller window to stay well inside the limit.
+
+To show that the message checks can fail, the ``window`` run was also made
+with the received bit left out of the "new" test, so that a flit less than a
+window ahead of E is always new, as in the plan before review row PL3 of
+*Design review* corrected it. It fails in 20,217 states: a second copy of a flit ahead
+of E places its slot into the entry that still holds the first copy.
+
+Counterexample and fix
+~~~~~~~~~~~~~~~~~~~~~~
+
+The models found one fault in the rules as first written. The TX took a request
+as new when ``(number - last) mod 256`` was 1 to 127. That is only right while
+the RX is less than half the number space ahead of the TX, and nothing bounds
+that lead. The model, run with this rule (``COPY_BY_WINDOW`` set to 1), fails
+the invariant "request numbers stay inside the half window" in 757 states.
+Scaled to the design the trace is this.
+
+* Stimulus: flit 7 is lost, and flit 0 arrives, so B asks for 7. Every B to A
+  flit that carries the request is lost, ``REQUEST_TIMEOUT`` expires, and B
+  asks again with the next number. This repeats 128 times before any B to A
+  header gets through (in the design it needs about eight warm retrains in a
+  row with every reverse flit rejected, because ``RETRAIN_LIMIT`` rejected
+  flits start a retrain).
+* Expected: the next request that A accepts is served.
+* Seen: ``(number - last) mod 256`` is 128 or more, so A ignores it as a copy,
+  and it keeps ignoring new requests until the numbers wrap, up to 128 more
+  requests at one per ``REQUEST_TIMEOUT``. E stalls, A's window fills, and
+  traffic stops for about 128 x 256 cycles.
+
+The fix, which the model keeps, is to compare for equality. Headers arrive in
+order and the older request is always the one made just before the newest, so
+a copy always carries ``last`` itself. The TX takes the newest request as new
+when its number differs from ``last``, and the older one when neither its
+number nor the newest's equals ``last``. A new request is then mistaken for a
+copy only when the RX is an exact multiple of 256 ahead, and that one request
+is recovered by ``REQUEST_TIMEOUT``. The test for this loses one flit from A, then
+rejects every B to A flit, through as many warm retrains as it takes, until B
+has made more than 128 requests since A last accepted one. It then lets the
+reverse direction recover and checks that the missing flit is replayed within
+one ``REQUEST_TIMEOUT`` and that every byte arrives once and in order.
+
+Choices
+~~~~~~~
+
+Writing the models made us settle these rules.
+
+* A copy of a request is recognized by equality with the last request number
+  taken, as above.
+* The ``next_seq`` field of a new DATA flit is its own ``seq`` + 1, the next
+  new sequence number once the flit is sent. Either value passes the frontier
+  check, because the flit's ``seq`` + 1 moves the frontier as well.
+* A warm retrain keeps ``req_newest`` and ``req_older`` with the request
+  number. Their copies in the first headers after training are new to the TX
+  only if it missed them, and serving them costs at most a duplicate.
+* After a flush the TX counts no credit until the first header arrives, which
+  brings the far buffer's free space.
+* A queued request whose flit was acknowledged is skipped only when it reaches
+  the head of the queue, so it holds its queue place until then and a request
+  arriving meanwhile can still be dropped on a full queue.
+* A request timer may expire early, so requests are repeated and flits
+  replayed more often than in the design. The duplicates this causes are
+  dropped by the received map and never placed.
+
+The minimum register values follow from the pipeline. A request fires only
+after two cycles in a row without a map write, and a request timer tick is a
+map write, so with ``regs.request_timeout`` below 6 (a tick every cycle or every
+second cycle) no request is ever made. A replay timeout below 3 has the same
+effect while a flit is missing. These limits come from the pipeline
+description and were not model-checked, because the model treats ticks as
+inputs.

@@ -83,6 +83,8 @@ coverage:
 	$(MAKE) -C dv -f coverage.mk COVERAGE_MIN=$(COVERAGE_MIN) COV_BUILD=$(abspath $(BUILD_DIR))/coverage
 	$(MAKE) -C dv -f tm_coverage.mk TM_COV_MIN=$(COVERAGE_MIN) \
 		TM_COV_BUILD=$(abspath $(BUILD_DIR))/coverage-tm
+	$(MAKE) -C dv -f plink_coverage.mk PLINK_COV_MIN=$(COVERAGE_MIN) \
+		PLINK_COV_BUILD=$(abspath $(BUILD_DIR))/coverage-plink
 
 # One-line RTL faults of the mutant table, each run on its own copy of the design
 mutants:

@@ -147,7 +147,7 @@ test: model-test unit
 model-test:
 	cd $(ROOT)/dv/model && PYTHONDONTWRITEBYTECODE=1 $(SIM_PYTHON) -m pytest -q -p no:cacheprovider .
 
-sim: $(TM_RUNS) $(RUNS) $(PLINK_RUNS)
+sim: $(TM_RUNS) $(PLINK_RUNS) $(RUNS)
 
 $(BUILD)/sim.f: $(RTL_LISTS) $(TB_SOURCES)
 	mkdir -p $(BUILD)

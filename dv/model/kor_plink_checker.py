@@ -143,18 +143,17 @@ class _SideState:
         return value
 
     def expected_at(self, cycle: float) -> int:
-        value = 0
-        for when, expected in self.expected_moves:
-            if when <= cycle:
-                value = expected
-        return value
+        return max((expected for when, expected in self.expected_moves if when <= cycle),
+                   default=0)
 
     def acked_at(self, cycle: float) -> int:
-        value = 0
-        for when, acked in self.ack_times:
-            if when <= cycle:
-                value = acked
-        return value
+        return max((acked for when, acked in self.ack_times if when <= cycle), default=0)
+
+    def held_position(self, absolute: int) -> int:
+        for number, (_, record, header, _) in enumerate(self.held):
+            if header.kind == KIND_DATA and record.absolute == absolute:
+                return number
+        return None
 
 
 class ProtocolChecker:
@@ -309,7 +308,8 @@ class ProtocolChecker:
         kind = "nop"
         if header.kind == KIND_DATA:
             kind = "replay" if header.replay else "new"
-        if side.first_after_training and kind != "nop":
+        first = side.first_after_training
+        if first and kind != "nop":
             self._fail(record, "first flit after training is not a NOP")
         side.first_after_training = False
         if side.may_skip_flit:
@@ -320,7 +320,7 @@ class ProtocolChecker:
             if header.seq or header.replay or any(desc.valid for desc in header.descs):
                 self._fail(record, "NOP with a sequence number, replay flag or descriptor")
 
-        if kind in ("nop", "new") and not side.queue_overflow:
+        if kind in ("nop", "new") and not side.queue_overflow and not first:
             due = self._pending_due(side, cycle)
             if due:
                 self._fail(record, f"{kind} sent while a replay of {due[0][1] % SEQ_MOD} "
@@ -368,8 +368,10 @@ class ProtocolChecker:
     def _check_receiver_fields(self, record: FlitRecord, header: Header, side: _SideState,
                                other: _SideState) -> None:
         cycle = record.cycle
-        expected = side.expected_at(cycle)
         step = (header.ack + 1 - side.ack_sent) % SEQ_MOD
+        if side.held:
+            self._judge_held_by_ack(record, side, side.ack_sent + (step if step <= WINDOW else 0))
+        expected = side.expected_at(cycle)
         if side.ack_sent + step > expected:
             self._fail(record, f"ack {header.ack} beyond the flits received in order "
                                f"(E {expected % SEQ_MOD})")
@@ -394,6 +396,8 @@ class ProtocolChecker:
                 continue
             side.credit_abs[cls] += step
             freed = side.credit_abs[cls] - self.depths[cls]
+            while freed > side.placed[cls] and side.held and side.held[0][0] <= cycle:
+                self._take_held(side, 1)
             if freed > side.placed[cls]:
                 self._fail(record, f"class {cls} credit return {value} frees {freed} slots, "
                                    f"only {side.placed[cls]} placed")
@@ -424,6 +428,8 @@ class ProtocolChecker:
                 self._fail(record, "req1 is not the previous newest request")
 
         side.counts["requests_sent"] += 1
+        if side.held:
+            self._judge_held_by_request(side, header.req0.seq, cycle)
         reference = side.expected_at(cycle - self.slack)
         absolute = reference + (header.req0.seq - reference) % SEQ_MOD
         if absolute - reference >= WINDOW or absolute >= side.frontier_at(cycle):
@@ -449,9 +455,10 @@ class ProtocolChecker:
 
     def _receiver_windows(self, flits: list, restarts: list) -> dict:
         """For each side and warm restart, the last flit the side sent before it and the
-        first after it. A receiver that loses lock stops taking flits a few cycles before its
-        TX stops, and the log does not show the lock, so flits that reach it around its stop
-        are judged later from its first ack after training."""
+        first after it. A receiver stops taking flits somewhere near its own TX stop, a few
+        cycles before it when it loses lock and a few after when it sees the partner's sets,
+        and the log shows neither, so flits that reach it around its stop are held and judged
+        later from what its headers show."""
         windows = {name: [] for name in SIDES}
         for restart in restarts:
             if restart.cold:
@@ -462,33 +469,69 @@ class ProtocolChecker:
                 after = [record.cycle for record in flits
                          if record.side == name and record.cycle > restart.cycle]
                 if before:
-                    windows[name].append((max(before), min(after, default=NEVER)))
+                    windows[name].append((max(before), min(after, default=NEVER),
+                                          restart.cycle))
         return windows
 
-    def _receiver_verdict(self, receiver: str, arrival: int, windows: dict) -> tuple:
-        for stop, resume in windows[receiver]:
+    def _receiver_verdict(self, receiver: str, record: FlitRecord, arrival: int,
+                          windows: dict) -> tuple:
+        for stop, resume, restart in windows[receiver]:
+            # The partner counts down only once our receiver is trained, so its flits after
+            # training are taken even when our own TX starts later
+            if record.cycle > restart:
+                continue
             if stop - self.slack <= arrival < resume:
                 return ("held" if arrival <= stop + 2 * FLIT_CYCLES else "rejected"), stop
         return "accepted", None
 
-    def _release_held(self, side: _SideState, header: Header) -> None:
-        """Take the held flits up to the last DATA flit that the first ack after training
-        covers, and count the rest as rejected. Their requests are not taken, because a
-        warm retrain clears the request queue."""
-        expected = side.expected
-        covered = expected + (header.ack + 1 - expected) % SEQ_MOD
-        if covered - expected > WINDOW:
-            covered = expected
+    # Held flits, taken in arrival order: the receiver took some first part of them
+    def _take_held(self, side: _SideState, count: int) -> None:
+        """Their requests are left out, because the warm retrain clears the request queue.
+        Their numbers are left out too, since newer headers may have been taken already."""
+        taken = side.held[:count]
+        del side.held[:count]
+        for when, record, header, _ in taken:
+            self._arrive(record, header, when, requests=False)
+
+    @staticmethod
+    def _drop_held(side: _SideState, first: int) -> None:
+        side.counts["rx_rejected"] += len(side.held) - first
+        del side.held[first:]
+
+    def _judge_held_by_ack(self, record: FlitRecord, side: _SideState, covered: int) -> None:
+        """An ack that covers a held flit shows that it was taken. After training the ack is
+        settled, so a held flit at E shows that it and the flits behind it were not."""
         last = -1
-        for number, (_, record, _, _) in enumerate(side.held):
-            if record.header.kind == KIND_DATA and 0 <= record.absolute < covered:
+        for number, (when, held, header, _) in enumerate(side.held):
+            if header.kind == KIND_DATA and 0 <= held.absolute < covered \
+                    and when <= record.cycle:
                 last = number
-        for number, (when, record, held_header, _) in enumerate(side.held):
-            if number <= last:
-                self._arrive(record, held_header, when, requests=False)
-            else:
-                side.counts["rx_rejected"] += 1
-        side.held = []
+        self._take_held(side, last + 1)
+        if side.held and record.cycle > side.held[0][3] and covered == side.expected:
+            first = side.held_position(side.expected)
+            if first is not None:
+                self._drop_held(side, first)
+
+    def _judge_held_by_request(self, side: _SideState, seq: int, cycle: int) -> None:
+        """A request names the oldest missing flit that is not marked, so the held flits
+        older than it that are neither received nor marked were taken, and the requested
+        one and those behind it were not."""
+        reference = side.expected_at(cycle)
+        absolute = reference + (seq - reference) % SEQ_MOD
+        first = side.held_position(absolute)
+        if first is not None:
+            self._drop_held(side, first)
+        last = -1
+        beyond = absolute >= side.frontier_at(cycle)
+        for number, (when, held, header, _) in enumerate(side.held):
+            if when > cycle:
+                break
+            missing = (header.kind == KIND_DATA and reference <= held.absolute < absolute
+                       and held.absolute not in side.received_at
+                       and held.absolute not in side.requested_at)
+            if missing or (beyond and held.sent_after > absolute):
+                last = number
+        self._take_held(side, last + 1)
 
     # Arrival of an accepted flit at the far side
     def _arrive(self, record: FlitRecord, header: Header, when: int,
@@ -498,15 +541,17 @@ class ProtocolChecker:
 
         # ack, then the older request, then the newer
         step = (header.ack + 1 - receiver.acked) % SEQ_MOD
-        if receiver.acked + step <= receiver.sent:
+        if step and receiver.acked + step <= receiver.sent:
             receiver.acked += step
             receiver.ack_times.append((when, receiver.acked))
-            if step:
-                receiver.counts["acks_taken"] += 1
+            receiver.counts["acks_taken"] += 1
+        # A copy always carries the last number taken, and the older request is a copy too
+        # when the newest one carries it
+        last = receiver.last_request_number
         for request in (header.req1, header.req0):
             if not request.valid or not requests:
                 continue
-            if not 1 <= (request.number - receiver.last_request_number) % 256 <= 127:
+            if request.number == last or header.req0.number == last:
                 receiver.counts["request_copies"] += 1
                 continue
             receiver.last_request_number = request.number
@@ -521,7 +566,9 @@ class ProtocolChecker:
             if len(receiver.pending) > REQUEST_QUEUE_DEPTH:
                 receiver.queue_overflow = True
         for cls in range(CLASSES):
-            receiver.credits_seen[cls] = header.credits[cls]
+            seen = receiver.credits_seen[cls]
+            if seen is None or (header.credits[cls] - seen) % CREDIT_MOD < CREDIT_MOD // 2:
+                receiver.credits_seen[cls] = header.credits[cls]
 
         receiver.frontier_events.append((when, record.sent_after))
         if header.kind != KIND_DATA:
@@ -574,7 +621,7 @@ class ProtocolChecker:
                 if record_epoch != epoch:
                     continue
                 receiver = SIDES[1 - SIDES.index(record.side)]
-                verdict, stop = self._receiver_verdict(receiver, when, windows)
+                verdict, stop = self._receiver_verdict(receiver, record, when, windows)
                 if verdict == "accepted":
                     self._arrive(record, header, when)
                 elif verdict == "held":
@@ -585,6 +632,7 @@ class ProtocolChecker:
                 epoch += 1
                 for side in self.sides.values():
                     if item.cold:
+                        self._drop_held(side, 0)
                         counts = side.counts
                         side.restart()
                         side.counts = counts
@@ -601,8 +649,6 @@ class ProtocolChecker:
             side = self.sides[record.side]
             other = self.sides[SIDES[1 - SIDES.index(record.side)]]
             header = record.header
-            if side.held and record.cycle > side.held[0][3]:
-                self._release_held(side, header)
             self._check_receiver_fields(record, header, side, other)
             self._check_send(record, header, side, other)
             if header.kind == KIND_DATA:
@@ -617,6 +663,8 @@ class ProtocolChecker:
         for when, _, record, header, record_epoch in arrivals:
             if record_epoch == epoch:
                 self._arrive(record, header, when)
+        for side in self.sides.values():
+            self._drop_held(side, 0)
         self._check_unsent_replayed(flits)
         return CheckReport(self.violations, {name: side.counts for name, side in
                                              self.sides.items()})

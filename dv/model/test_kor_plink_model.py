@@ -546,6 +546,138 @@ def test_checker_flits_at_a_lock_loss():
     assert report.counts["B"]["rx_new"] == 1 and report.counts["B"]["rx_rejected"] == 2
 
 
+def test_checker_partner_resumes_first():
+    # B's first headers after training reach A before A sends again, and A takes their
+    # requests. B's request before the retrain reached A after A had stopped.
+    credits = [512, 512, 128]
+    records = [flit(0, "B", next=0, credits=credits)]
+    for seq in range(3):
+        records.append(flit(24 + 4 * seq, "A", seq != 1, kind=KIND_DATA, seq=seq,
+                            next=seq + 1, credits=credits, descs=cell0(seq)))
+    records += [
+        flit(48, "B", ack=0, next=0, credits=credits),
+        flit(56, "B", ack=0, next=0, credits=credits, req0=Request(1, 1, 1)),
+        RestartRecord(80, False),
+        flit(120, "B", ack=0, next=0, credits=credits, req0=Request(1, 2, 1),
+             req1=Request(1, 1, 1)),
+        flit(160, "A", ack=1023, next=3, credits=credits),
+        flit(164, "A", kind=KIND_DATA, replay=1, seq=1, next=3, ack=1023, credits=credits,
+             descs=cell0(1)),
+        flit(168, "A", kind=KIND_DATA, replay=1, seq=1, next=3, ack=1023, credits=credits,
+             descs=cell0(1)),
+        flit(200, "B", ack=2, next=0, credits=credits, req0=Request(1, 2, 1),
+             req1=Request(1, 1, 1)),
+    ]
+    report = check(records)
+    assert report.ok, report.violations
+    assert report.counts["A"]["requests_taken"] == 2
+    assert report.counts["A"]["rx_rejected"] == 2
+
+
+def retrain_behind_gap_log(taken=True):
+    """A's flit 1 is lost and B asks for it. A then retrains warm, so its flits 4 and 5 reach
+    B just before B stops and flit 6 is left unsent. After training B asks for 1 again and
+    then for the next missing flit, which is 6 when B took 4 and 5 and 4 when it did not."""
+    credits = [512, 512, 128]
+    records = [flit(0, "B", next=0, credits=credits)]
+    for seq in range(6):
+        records.append(flit(24 + 4 * seq, "A", seq != 1, kind=KIND_DATA, seq=seq,
+                            next=seq + 1, credits=credits, descs=cell0(seq)))
+    records += [
+        flit(56, "B", ack=0, next=0, credits=credits, req0=Request(1, 1, 1)),
+        flit(60, "B", ack=0, next=0, credits=credits, req0=Request(1, 1, 1)),
+        RestartRecord(70, False),
+        flit(120, "B", ack=0, next=0, credits=credits, req0=Request(1, 1, 1)),
+        flit(124, "B", ack=0, next=0, credits=credits, req0=Request(1, 2, 1),
+             req1=Request(1, 1, 1)),
+    ]
+    records += [flit(cycle, "A", ack=1023, next=7, credits=credits)
+                for cycle in range(124, 144, 4)]
+
+    # Both requests for 1 reach A after training, so it is replayed twice
+    records += [flit(cycle, "A", kind=KIND_DATA, replay=1, seq=1, next=7, ack=1023,
+                     credits=credits, descs=cell0(1)) for cycle in (144, 148)]
+    if taken:
+        records += [
+            flit(150, "B", ack=0, next=0, credits=credits, req0=Request(1, 3, 6),
+                 req1=Request(1, 2, 1)),
+            flit(172, "A", kind=KIND_DATA, replay=1, seq=6, next=7, ack=1023,
+                 credits=credits, descs=cell0(6)),
+            flit(176, "B", ack=5, next=0, credits=credits, req0=Request(1, 3, 6),
+                 req1=Request(1, 2, 1)),
+        ]
+    else:
+        records += [
+            flit(150, "B", ack=0, next=0, credits=credits, req0=Request(1, 3, 4),
+                 req1=Request(1, 2, 1)),
+            flit(154, "B", ack=0, next=0, credits=credits, req0=Request(1, 4, 5),
+                 req1=Request(1, 3, 4)),
+            flit(158, "B", ack=0, next=0, credits=credits, req0=Request(1, 5, 6),
+                 req1=Request(1, 4, 5)),
+            flit(176, "B", ack=3, next=0, credits=credits, req0=Request(1, 5, 6),
+                 req1=Request(1, 4, 5)),
+        ]
+        records += [flit(cycle, "A", kind=KIND_DATA, replay=1, seq=seq, next=7, ack=1023,
+                         credits=credits, descs=cell0(seq))
+                    for cycle, seq in ((172, 4), (176, 5), (180, 6))]
+    newest = Request(1, 3, 6) if taken else Request(1, 5, 6)
+    before = Request(1, 2, 1) if taken else Request(1, 4, 5)
+    records.append(flit(204, "B", ack=6, next=0, credits=credits, req0=newest, req1=before))
+    return records
+
+
+def test_checker_flits_taken_before_a_retrain_behind_a_gap():
+    # B's ack is held at 0 by the lost flit, so only its requests and later acks show
+    # whether it took 4 and 5 before it stopped
+    report = check(retrain_behind_gap_log())
+    assert report.ok, report.violations
+    assert report.counts["B"]["rx_new"] == 7 and report.counts["B"]["rx_rejected"] == 1
+    assert report.counts["A"]["tx_unsent"] == 1 and report.counts["A"]["tx_replayed"] == 3
+
+    report = check(retrain_behind_gap_log(taken=False))
+    assert report.ok, report.violations
+    assert report.counts["B"]["rx_new"] == 7 and report.counts["B"]["rx_rejected"] == 3
+
+    # A request for 4 shows that B did not take it, so acking 5 without the replays is wrong
+    records = retrain_behind_gap_log()
+    records[-4] = flit(150, "B", ack=0, next=0, credits=[512, 512, 128],
+                       req0=Request(1, 3, 4), req1=Request(1, 2, 1))
+    report = check(records)
+    assert any("ack 5 beyond the flits received in order" in text
+               for text in report.violations), report.violations
+
+
+def request_lead_log(replays=True):
+    """B asks for A's flit 1 two hundred times and only the last header gets through, so its
+    request numbers are more than half the number space ahead of the last one A took."""
+    credits = [512, 512, 128]
+    records = [flit(0, "B", next=0, credits=credits)]
+    for seq in range(3):
+        records.append(flit(24 + 4 * seq, "A", seq != 1, kind=KIND_DATA, seq=seq,
+                            next=seq + 1, credits=credits, descs=cell0(seq)))
+    for number in range(1, 201):
+        older = Request(1, number - 1, 1) if number > 1 else Request()
+        records.append(flit(52 + 4 * number, "B", number == 200, ack=0, next=0,
+                            credits=credits, req0=Request(1, number, 1), req1=older))
+
+    # Both requests of the header are new, so A serves both
+    for cycle in (880, 884):
+        if replays:
+            records.append(flit(cycle, "A", kind=KIND_DATA, replay=1, seq=1, next=3,
+                                credits=credits, descs=cell0(1)))
+        else:
+            records.append(flit(cycle, "A", next=3, credits=credits))
+    return records
+
+
+def test_checker_request_far_ahead_is_new():
+    report = check(request_lead_log(), request_timeout=4)
+    assert report.ok, report.violations
+    assert report.counts["A"]["requests_taken"] == 2
+    report = check(request_lead_log(replays=False), request_timeout=4)
+    assert any("replay of 1 was due" in text for text in report.violations), report.violations
+
+
 def test_checker_oldest_missing_first():
     credits = [512, 512, 128]
     records = [flit(0, "B", next=0, credits=credits)]

@@ -1,4 +1,4 @@
-# Korea-D2D die-to-die link adapter and traffic manager
+# Korea-D2D die-to-die link adapter, traffic manager and package link
 
 Korea-D2D joins the core die of a switch to a SerDes I/O die over 18 physical lanes in each direction, each carrying a 40-bit word per cycle at 400 MHz. Sixteen lanes carry a continuous stream of 320-byte flits and two are spares. Two 512-bit cell ports and one 64-bit control port share 204.8 Gb/s of payload each way. The far end of the link is a second copy of the same block.
 
@@ -16,7 +16,7 @@ Korea-D2D joins the core die of a switch to a SerDes I/O die over 18 physical la
              +--------------------------------------------------------------------------------+
 ```
 
-This repository holds the adapter and its companion, the shared-buffer traffic manager `kor_tm` that feeds the adapter's two cell ports (see [Traffic manager](#traffic-manager)). This is release 1.1: the adapter is as it was released in 1.0, and the traffic manager is new. Everything up to that section describes the adapter.
+This repository holds the adapter, its companion the shared-buffer traffic manager `kor_tm` that feeds the adapter's two cell ports (see [Traffic manager](#traffic-manager)), and the package link `kor_plink`, which carries the adapter's traffic between two packages over a four-lane SerDes channel (see [Package link](#package-link)). Release 1.1 holds the adapter as released in 1.0 and the traffic manager. The package link is new and not yet released: its RTL and top-level tests are complete, and its synthesis, timing, proofs, mutants and layout have not been run. Everything up to the traffic manager's section describes the adapter.
 
 The specification is [doc/interface.rst](doc/interface.rst). The design review record is [doc/design_review.rst](doc/design_review.rst), and the protocol models are described in [doc/protocol_models.rst](doc/protocol_models.rst).
 
@@ -39,13 +39,13 @@ The RTL is in `rtl/`. `rtl/kor_d2d_adapter.f` lists the design sources of every 
 | Command | What it does |
 |---|---|
 | `make lint test elab formal mutants coverage` | The test command that CI runs |
-| `make test` | Model self-tests, the traffic manager's unit testbenches and every top-level test run of both blocks (`make -C dv RUN` runs one) |
-| `make lint` | Verilator `-Wall` and slang on the default, `SPARE_EN=0` and `CTRL_EN=0` builds and on `kor_tm` |
-| `make elab` | Synthesis lint of every build and of `kor_tm`: no latch, loop, undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs of ordering, ownership and credit bounds in both blocks |
-| `make mutants` | The table of 60 one-line RTL faults in `dv/mutants` (30 per block), each run against its test |
-| `make coverage` | Every top-level test under Verilator with line and branch coverage of the RTL (at least 90% of each) and the cover points of the test plan (every one hit), for each block |
-| `make model` | The Murphi protocol models (outside CI) |
+| `make test` | Model self-tests, the unit testbenches of the traffic manager and of the package link's FEC decoder, and every top-level test run of the three blocks (`make -C dv RUN` runs one) |
+| `make lint` | Verilator `-Wall` and slang on the default, `SPARE_EN=0` and `CTRL_EN=0` builds, on `kor_tm`, and on both builds of `kor_plink` |
+| `make elab` | Synthesis lint of every build, of `kor_tm` and of both builds of `kor_plink`: no latch, loop, undriven or multiply driven net |
+| `make formal` | SymbiYosys proofs of ordering, ownership and credit bounds in the adapter and the traffic manager |
+| `make mutants` | The table of 60 one-line RTL faults in `dv/mutants` (30 each for the adapter and the traffic manager), each run against its test |
+| `make coverage` | Every top-level test under Verilator with line and branch coverage of the RTL (at least 90% of each) for each block, and the cover points of the test plan (every one hit) for the adapter and the traffic manager |
+| `make model` | The Murphi protocol models of the adapter and of the package link (outside CI; `make -C model plink` runs the package link's alone) |
 | `make synth` | Synthesis of every build and of `kor_tm` for ASAP7 at 400 MHz, slow corner (outside CI) |
 | `make synth-units` | Cells, flops and area by unit, of the adapter's default build and of `kor_tm` (outside CI) |
 | `make pnr` | Synthesis and layout of the adapter's default build (`make pnr-adapter`) and of `kor_tm` (`make pnr-tm`) under OpenROAD-flow-scripts at the WC and BC corners, with a check of the flow's reports (outside CI) |
@@ -196,6 +196,66 @@ Measured by `make synth-units` in the same way as the adapter's table.
 
 The queue manager holds most of the flops: the records of the 1,024 units (owner, next unit and its meta, next cell and its meta, 42 bits each) sit in flops because the reader follows a cell one unit per cycle, and its lookups are 1,024-way multiplexers.
 
+## Package link
+
+The package link, `kor_plink`, is the third top level of this repository. It carries the adapter's three traffic classes between two packages over a four-lane SerDes channel, 160 bits per lane per cycle at 400 MHz, where the raw bit error rate can reach 1e-5 and errors come in short bursts on one lane. Every 320-byte flit carries eight interleaved RS(40,38) codewords that repair one bad byte each, a CRC-64 that catches what the code gets wrong, and a sequence number. The receiver asks for exactly the flits it finds missing and the sender replays only those, and slots are placed in the receive buffers by their index within their class, so a lost flit delays only the classes that had slots in it.
+
+```
+            +---------------------------------- kor_plink -------------------------------------+
+ s_cell0 -->| class arbiter --> retry TX ----------> flit TX --------------> link control        |--> phy_tx_data
+ s_cell1 -->| (adapter's:       (seq, replay RAM,    (header, CRC-64,        (training sets,      |    (4 x 160)
+ s_ctrl  -->|  DRR, bucket,      request queue)       RS check symbols)       link state)         |
+            |  TX credits)                                                                        |
+            |                                                                                     |
+ m_cell0 <--| RX class buffers <-- retry RX <-- flit RX <-------- FEC decoder <------ deskew      |<-- phy_rx_data
+ m_cell1 <--| (placement by        (E, maps,     (CRC-64          (syndromes,         (lane        |<-- phy_rx_lock
+ m_ctrl  <--|  index, credits,      requests,     verdict,          locate, correct,    delays,     |
+            |  adapter's egress)    timers)       header)           lane counts)        lane order) |
+ APB3   <-->| registers, lane statistics, irq                                                     |
+            +-------------------------------------------------------------------------------------+
+```
+
+The specification is [doc/package_link.rst](doc/package_link.rst). The findings of the plan's review are rows PL1 to PL3 of [doc/design_review.rst](doc/design_review.rst), and the protocol models are described in [doc/protocol_models.rst](doc/protocol_models.rst).
+
+### Features
+
+- Four lanes each way, one 160-bit word per lane per cycle at 400 MHz, carrying 320-byte flits back to back: a 40-byte header, four 64-byte slots, a CRC-64/XZ and 16 FEC check symbols, so 204.8 Gb/s of payload each way.
+- Eight interleaved RS(40,38) codewords per flit, byte `q` of a lane in codeword `q mod 8`, so one bad byte per codeword and any burst of up to 57 bits on one lane is corrected where it lands. Corrected bytes are counted per lane, with lifetime counters and tumbling windows with a threshold interrupt.
+- Selective replay with 10-bit sequence numbers and a 128-flit window: the receiver keeps a received map, a frontier and a requested map, and asks for the oldest missing flit in the next header. Every header carries the two newest numbered requests, so one lost reverse flit loses no request, and REQUEST_TIMEOUT and REPLAY_TIMEOUT recover a lost request or replay. The sender serves each request number once from a queue of 8, replays before new flits, and keeps its flits in a one-port replay RAM.
+- Slots are placed by their index in their class into 512-slot cell buffers and a 128-slot control buffer, so a lost flit holds back only the classes that had slots in it. Credits are cumulative slot counts in every header.
+- The adapter's class arbiter, cell and control packers, egress realigners, RAM wrappers and FIFO, unchanged: two 512-bit cell ports sharing by deficit round robin and a 64-bit control port under a token bucket.
+- Training sets with marker and set index, deskew of up to 8 words per lane, straight or reversed lane order, a countdown to flit 0, warm retrain by command, by RETRAIN_LIMIT rejected flits, by lock loss or on the partner's training sets, and a cold restart with the adapter's flush rules after a protocol error or a reset of one side. A side that cannot train reports its failing lanes and retries.
+- APB3 registers with per-lane statistics, event counters, protocol errors by kind and interrupts, and a C header in `sw/kor_plink_regs.h`.
+- Build option `CTRL_EN = 0` (no control class), and the buffer depths `RX_CELL_SLOTS` and `RX_CTRL_SLOTS`.
+
+### Using it
+
+`rtl/kor_plink.f` lists the design sources and `rtl/kor_plink_checkers.f` the bound checkers. The field tables of the FEC decoder, `rtl/kor_plink_gf_pkg.sv`, are generated by `rtl/gen/kor_plink_gf_tables.py` and committed. Software sees the block through `sw/kor_plink_regs.h`. The make targets above take the package link beside the other blocks. `make -C dv plink_<name>` runs one of its top-level runs, `make -C dv plink` all of them, and `make -C dv unit_plink_fec` the FEC decoder's own testbench. The testbench joins two `kor_plink` instances through a channel model per direction with a settable delay, skew, reversal, random bit errors, bursts, chosen bad bytes in chosen flits, lost flits, dead lanes and lock loss (`dv/tb_plink`), and every run checks every byte of every class, the bound checkers and the flit logs of both directions against the reference model in `dv/model`.
+
+### Measured results
+
+The figures come from two `kor_plink` instances joined by the testbench's channel model (seed 1). `make -C dv RUN` runs one test run and prints each figure on a `FIGURE` line of `build/dv/RUN/sim.log`. Utilization is payload delivered at the receiving ports over 256 bytes every 4 cycles, in steady state.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Utilization, no errors, both cell ports saturated, cells of 64 to 1,518 bytes and of 65 bytes, 16-cycle channel | at least 95% of 204.8 Gb/s | 99.99% and 99.99% over 2,000 flits | `make -C dv plink_util16` |
+| Utilization, no errors, both cell ports saturated, 64-cycle channel | at least 95% | 100.00% | `make -C dv plink_util64` |
+| Utilization, no errors, cell port 0 alone, 64-cycle channel | at least 95% | 95.99% (random cells of 64 to 1,518 bytes fill about 96% of the port's beats) | `make -C dv plink_utilone` |
+| FEC: one bad byte in each of the 8 codewords of 64 flits, and 228 bursts of 1 to 57 bits on every lane | every flit delivered with no replay, corrections as injected | 512 of 512 and 1,026 of 1,026 bytes corrected, no replay, no CRC reject | `make -C dv plink_fec` |
+| Utilization, 1% of flits uncorrectable in both directions, both cell ports saturated, 64-cycle channel | at least 90%, every byte once and in order | 99.46% over 3,000 flits (the model predicts 98.86%), every byte once and in order | `make -C dv plink_loss` |
+| Utilization, random bit errors at 1e-5 on every lane, 64-cycle channel | at least 95% | 100.00% | `make -C dv plink_ber` |
+| Loss recovery, worst of 6 single losses | at most 2 x channel + 64 cycles | 72 cycles at a 16-cycle channel (limit 96), 168 at 64 (limit 192) | `make -C dv plink_recovery` |
+| Isolation: a lost flit holding only cell 0 slots | cell 1 and control not delayed | 6 cases, cell 1 and control bytes behind the loss delivered before the replay | `make -C dv plink_isolation` |
+| Isolation: cell 1's credits never return | the other classes at full share | cell 0 and control take 99.99% of the slots (cell 0 0.8950, control 0.1049 against a 10% cap) | `make -C dv plink_isolation` |
+| Cell 0 slot share over 10,000 flits, control at a 10% cap, no errors | within 2% of the weight share | 1:1 gives 0.5000, 3:1 gives 0.7500, 7:1 gives 0.8750, 1:7 gives 0.1250 | `make -C dv plink_fair` |
+| The same at 1% uncorrectable flits, 64-cycle channel (review row PL2) | within 2% of the weight share | 7:1 gives 0.8750, 1:7 gives 0.1250 | `make -C dv plink_fairloss` |
+| Control latency, messages of 1 to 8 beats, saturated cells | at most 48 cycles at a 16-cycle channel, 96 at 64 | 42 and 90 cycles | `make -C dv plink_latency` |
+| Reset to link up, 16-cycle channel | | 136 to 152 cycles | `make -C dv plink_training` |
+| FEC decoder testbench: every single-byte error at each of the 320 positions, all 255 values at 28 positions, 1,000 double errors against reedsolo, 57-bit bursts at all 640 offsets of every lane and shorter bursts across beat and flit ends | every flit as reedsolo decodes it | 13,161 flits, 0 errors, 0 disagreements with reedsolo | `make -C dv unit_plink_fec` |
+| Protocol models (Murphi) | no error or deadlock | 5 runs pass, the longest 72 s | `make -C model plink` |
+| Top-level tests of the package link | every test passes | 57 tests in 33 runs pass | `make test` |
+| Line and branch coverage of the `kor_plink` RTL over its top-level runs under Verilator | at least 90% each | 99.9% of lines (685 of 686), 96.0% of branches (363 of 378) of the `rtl/kor_plink*` files, checkers and elaboration-time functions excluded (`dv/plink_coverage_waivers.txt`), the fairness runs and the runs of other builds or tops left out | `make coverage` |
+
 ## Known issues
 
 - The layout was run with one placement seed and is checked by the router alone. On an earlier layout of the same configuration, the router's own DRC check of the routed database listed 11 V4 cut-spacing items between supply vias and a V4 blockage that keeps the router off the pins of the register-file macros, and that check was not repeated on the final layout. The blockage is not drawn in the GDS. There is no sign-off DRC deck for ASAP7 in the flow, so no separate DRC or LVS was run.
@@ -214,3 +274,10 @@ The queue manager holds most of the flops: the records of the 1,024 units (owner
 - Traffic manager: the DRR case of review row TM10 runs 800 cells of 9,216 bytes rather than 10,000, which would take 1.4 million cycles.
 - Traffic manager: the buffer manager's proof follows one unit at a time, and the free counts are shown equal to the bitmap population in simulation only. The queue manager's lists are proven at 3 unit records (at 4 the induction was undecided after 19 minutes) and checked at full size in simulation only (`formal/README.rst`). DRR shares are measured in simulation, not proven.
 - Traffic manager: two cover points of the register counters, a 32-bit and a 48-bit counter at its top, are excluded at the top level, because no run can count that far. The register unit testbench reaches both by presetting a counter.
+- Package link: synthesis, timing at 400 MHz, layout, equivalence, gate-level runs, formal proofs and mutants have not been run on `kor_plink`, so it has no measured slack, area or cell count, and `make synth`, `make pnr`, `make equiv`, `make gls`, `make formal` and `make mutants` do not take it. Its units were written for 2,500 ps stages, but no path has been timed.
+- Package link: the receive buffers keep their 15-bit slot records in a second register file beside each cell buffer, so the block needs 80 register-file tiles where the plan counted 76, and the plan's fallback to one-port banks has not been tried.
+- Package link: `make coverage` measures lines and branches only. The package link has no list of cover points of its own, and the `cp_` points in its register checker are collected but not checked. Verilator 5.052 does not count an `if` arm whose body is only a `return`, so 7 such arms in the package and in the retry RX read as missed although the tests take them. The fairness runs are left out of the coverage step for its run time.
+- Package link: the flit log checker of the reference model infers warm retrains and the flits lost around them from gaps in the log and from later acks, because the channel cannot see a receiver's state.
+- Package link: the protocol models leave out data in the B to A direction, a third class, several slots per flit, more than one flit in flight each way, training, timer values and more than one retrain or reset per run (`doc/protocol_models.rst`).
+- Package link: with random cells of 64 to 1,518 bytes one cell port alone can fill only about 96% of its beats, so the one-port utilization target is met with about one point of margin (95.99%).
+- Package link: while one cell class has no credit, control is served in every slot the other cell class cannot use, as in the adapter, so it can pass its token bucket cap (0.1049 of the slots against a 10% cap in `make -C dv plink_isolation`).

@@ -1079,4 +1079,7 @@ Clock                                    400 MHz, ASAP7, layout at WC and BC
 Utilization is payload bytes delivered at the receiving ports over the payload capacity of the
 flits in the same time (256 bytes every 4 cycles). Control latency is measured as in the
 adapter, from the acceptance of a message's last beat at the sending port to the first beat of
-that message at the receiving port.
+that message at the receiving port. For loss recovery a flit arrives when its last beat reaches
+the receiver's PHY input, and the time runs from the arrival of the first accepted flit sent
+after the lost one to the arrival of the first accepted copy of the lost one. Shares within 2%
+are within 2% of the share itself (0.875 within 0.0175 at 7:1).

@@ -275,7 +275,7 @@ The figures come from two `kor_plink` instances joined by the testbench's channe
 - Traffic manager: the buffer manager's proof follows one unit at a time, and the free counts are shown equal to the bitmap population in simulation only. The queue manager's lists are proven at 3 unit records (at 4 the induction was undecided after 19 minutes) and checked at full size in simulation only (`formal/README.rst`). DRR shares are measured in simulation, not proven.
 - Traffic manager: two cover points of the register counters, a 32-bit and a 48-bit counter at its top, are excluded at the top level, because no run can count that far. The register unit testbench reaches both by presetting a counter.
 - Package link: synthesis, timing at 400 MHz, layout, equivalence, gate-level runs, formal proofs and mutants have not been run on `kor_plink`, so it has no measured slack, area or cell count, and `make synth`, `make pnr`, `make equiv`, `make gls`, `make formal` and `make mutants` do not take it. Its units were written for 2,500 ps stages, but no path has been timed.
-- Package link: the receive buffers keep their 15-bit slot records in a second register file beside each cell buffer, so the block needs 80 register-file tiles where the plan counted 76, and the plan's fallback to one-port banks has not been tried.
+- Package link: the receive buffers keep their 15-bit slot records in a second register file beside each cell buffer, so the block needs 80 register-file tiles where the architecture counted 76, and its fallback to one-port banks has not been tried.
 - Package link: `make coverage` measures lines and branches only. The package link has no list of cover points of its own, and the `cp_` points in its register checker are collected but not checked. Verilator 5.052 does not count an `if` arm whose body is only a `return`, so 7 such arms in the package and in the retry RX read as missed although the tests take them. The fairness runs are left out of the coverage step for its run time.
 - Package link: the flit log checker of the reference model infers warm retrains and the flits lost around them from gaps in the log and from later acks, because the channel cannot see a receiver's state.
 - Package link: the protocol models leave out data in the B to A direction, a third class, several slots per flit, more than one flit in flight each way, training, timer values and more than one retrain or reset per run (`doc/protocol_models.rst`).

@@ -470,11 +470,13 @@ port.
 Ordering
 ========
 
-Cells of one queue leave in the order in which their last beats were accepted, with port 0
-first when both ports accept a last beat for the queue in the same cycle. The order between
-queues is free. Every admitted cell leaves its egress port exactly once, whole, unless it
-was cut for length or flushed. A cell of a lossless PG is never dropped, except by the
-length cut and the flush.
+Cells of one queue leave in the order of their append cycles, port 0's first when both
+ports append in one cycle. Each port appends its cells in the order in which their last
+beats were accepted. A cell that waits in its port for headroom is appended only after the
+wait, so a later cell of the other port can pass it. The order between queues is free.
+Every admitted cell leaves its egress port exactly once, whole, unless it was cut for
+length or flushed. A cell of a lossless PG is never dropped, except by the length cut and
+the flush.
 
 Registers
 =========

@@ -133,9 +133,10 @@ Port                       Value in reset
 =========================  ==============================================================
 
 In the first cycle with ``rst_n`` high every port works. An ingress port accepts a beat
-in that cycle, and takes it as the first beat of a cell. The APB accepts an access in
-that cycle. ``pause_out`` shows the XOFF state from that cycle on, which is all zeros
-after reset.
+in that cycle, and takes it as the first beat of a cell. An APB access whose access phase
+is in that cycle completes normally, also when its setup phase was in the last cycle of
+reset. ``pause_out`` shows the XOFF state from that cycle on, which is all zeros after
+reset.
 
 The normal reset of the manager is shared with the pipeline interface and the adapter's
 ingress. A reset of the manager alone has this outcome:
@@ -600,8 +601,9 @@ corrupted, and the new value acts as follows:
   A PG made lossy clears its XOFF state. Its headroom units are returned as they are freed.
 - ``MAX_LENGTH`` acts on cells whose first beat comes after the write.
 - A weight acts at the next round. A strict flag acts at the next decision.
-- Clearing a ``CTRL`` bit stops the port's scheduler after the cell in progress. Cells keep
-  being admitted to the port's queues.
+- Clearing a ``CTRL`` bit stops the port's scheduler after the cell in progress. Whether the
+  cell it has already chosen as the next still starts right after that one is free, so at most
+  one more cell leaves. Cells keep being admitted to the port's queues.
 
 Interrupts
 ----------

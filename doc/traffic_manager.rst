@@ -710,7 +710,8 @@ Lossless                                        No lossless cell dropped and no 
 Isolation                                       With one egress port stalled, or one priority           ``tm_isolation``
                                                 paused, the other port keeps its full rate for its
                                                 lossy traffic and every priority that does not send
-                                                to the stalled port
+                                                to the stalled port. Full rate is the rate it has
+                                                while the stalled port or paused priority is idle.
 Dynamic threshold                               One congested lossy queue settles within one            ``tm_threshold``
                                                 maximum cell of alpha / (1 + alpha) of the shared
                                                 pool

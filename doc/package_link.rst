@@ -756,9 +756,10 @@ A flush (see Cold restart above) acts on the link layer of each side as follows:
 
 * The sender drops its unacknowledged flits (counted), clears its request queue and restarts
   its sequence numbers, request numbers and slot indices at 0.
-* The sender's ingress discards the rest of every cell whose first byte had left the ingress,
-  acknowledged or not, so that the far end never sees a cell without its head. Data that had
-  not yet been sent stays in the ingress queues.
+* The flit being assembled is emptied and its slots are lost. The sender's ingress discards
+  the rest of every cell whose first byte had left the ingress, acknowledged or not, so that
+  the far end never sees a cell without its head. Only bytes not yet taken into a flit stay in
+  the ingress queues.
 * Each receive buffer keeps only its slots before the first gap (the run of valid entries from
   its read pointer) and drops the rest. New indices are placed from the entry after the kept
   slots (``B_c`` becomes the read pointer plus the number kept), and the credit return restarts

@@ -399,6 +399,9 @@ sequence numbers, and its request number counter.
   ``req0`` of the following headers, and the request before it ``req1``. A new request is made
   only once the current newest one has gone out in a header, so every request is carried by at
   least two consecutive headers and a single lost flit in the other direction loses no request.
+  This does not hold across a warm retrain or a disable. A request first carried by the flit
+  that is then left unsent counts as gone out, so it may ride in one sent header only. If that
+  header is lost, the flit it names is asked for again after REQUEST_TIMEOUT.
 * A flit still missing REQUEST_TIMEOUT cycles after its last request loses its requested mark
   and is asked for again, which covers a request lost with two reverse flits in a row and a
   replay that was itself lost. The timer may run coarsely, within half of its value.

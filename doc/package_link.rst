@@ -741,8 +741,9 @@ Enable and reset
 the flit ticked in the last 4 cycles before the disable is not sent, and the partner asks for it
 after training. While it is low the TX
 sends zeros, the receiver is held untrained and the state is Disabled (0). Training starts
-again when it returns, warm unless the side is still cold. In reset phy_tx_data is zero, no beat
-is presented and no tick is given.
+again when it returns, warm unless the side is still cold, and a warm one is counted in
+``RETRAINS`` and raises interrupt bit 3 as a warm retrain does. In reset phy_tx_data is zero,
+no beat is presented and no tick is given.
 
 Status
 ~~~~~~
@@ -993,7 +994,11 @@ Register collisions
 +---------------------------------------+--------------------------------------------------------------+
 | ``CTRL`` is written with bit 1 set    | Both act. The enable follows bit 0 and the retrain command   |
 | and bit 0 clear                       | is raised in the next cycle, so write 0x3 to retrain an      |
-|                                       | enabled link.                                                |
+|                                       | enabled link. The disable is taken at the next set boundary. |
+|                                       | If the command comes before that boundary, the restart is    |
+|                                       | taken there first and counted as usual, ``STATE`` reads 5    |
+|                                       | (1 if cold) for one cycle, and the side is Disabled from the |
+|                                       | next cycle. A command in the boundary cycle is dropped.      |
 +---------------------------------------+--------------------------------------------------------------+
 | A configuration register is written   | The new value acts from the next cycle.                      |
 | while in use                          |                                                              |

@@ -437,6 +437,10 @@ These details of the receiver are seen in the headers it sends and in its counte
   keeps the two newest requests, which go on riding in the headers.
 * The valid slots of a new flit are placed one a cycle in slot order, from the cycle after the
   flit is accepted.
+* A flit whose last beat is presented at the beat output at least 3 cycles before the set
+  boundary at which our side restarts is still judged, and it is placed and its header taken in
+  the cycles after the restart, while our TX already sends training sets. A later flit is not
+  judged and is found missing after training like any lost flit.
 
 Protocol errors
 ~~~~~~~~~~~~~~~

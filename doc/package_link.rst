@@ -587,11 +587,13 @@ every accepted set against a local word counter, less four times its index. A la
 after 4 sets in a row with the same stamp and lane ID while its lock stays high. A lane that
 loses lock starts again.
 
-The search ends when all four lanes are found, or after 256 cycles. We then try each lane as the
-reference and keep the one behind which the most lanes lie within DeskewMax words, and delay
-every lane by its distance to the reference. After that the same set index lines up on all
-lanes. DeskewMax defaults to 8 and must stay below 32, so that the 64-word index period gives one
-answer only.
+The search ends when all four lanes are found, or after 256 cycles. We then try each lane as
+the reference and keep the one behind which the most lanes lie within DeskewMax words, the
+lowest-numbered on a tie, and delay every lane by its distance to the reference. After that the
+same set index lines up on all lanes. For example, with lane skews of 0, 9, 2 and 1 words and
+the default DeskewMax, lanes 1 and 2 each have three lanes, themselves included, within 8 words
+behind them, so lane 1 is kept and lane 0 fails. DeskewMax defaults to 8 and must stay below
+32, so that the 64-word index period gives one answer only.
 
 The lane IDs then give the lane order. The order is straight when RX lane q carries lane ID q
 on every lane, and reversed when it carries 3 - q on every lane (TX lane p arrives on RX lane

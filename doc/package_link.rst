@@ -1070,7 +1070,8 @@ Utilization, no errors, both cell ports  At least 95%
 saturated, channel of 16 and of 64
 cycles
 Utilization, no errors, one cell port    At least 95%
-alone, 64-cycle channel
+alone, random cells of 64 to 1,518
+bytes, 64-cycle channel
 FEC                                      Every flit with at most one bad byte in each codeword is
                                          delivered with no replay, including every burst of up to
                                          57 bits on one lane; corrections match reedsolo
@@ -1081,8 +1082,10 @@ Utilization, random bit errors at 1e-5   At least 95%
 on every lane, 64-cycle channel
 Loss recovery                            The lost flit arrives at most 2 x channel + 64 cycles
                                          after the first good flit behind it
-Isolation across a loss                  A lost flit holding only cell 0 slots does not delay
-                                         cell 1 or control delivery
+Isolation across a loss                  Cell 1 and control slots sent behind a lost flit that
+                                         holds only cell 0 slots never wait at the receiver for
+                                         its replay. They are delayed only by the replays of that
+                                         flit sent ahead of them, 4 cycles for each
 Fairness                                 Each cell class within 2% of its weight share over
                                          10,000 flits, control at its cap, with no errors and at
                                          1% uncorrectable flits, weights up to 7:1 included
@@ -1092,7 +1095,9 @@ Clock                                    400 MHz, ASAP7, layout at WC and BC
 ======================================== ========================================================
 
 Utilization is payload bytes delivered at the receiving ports over the payload capacity of the
-flits in the same time (256 bytes every 4 cycles). Control latency is measured as in the
+flits in the same time (256 bytes every 4 cycles). One cell port carries at most one beat a
+cycle, so alone it reaches the link rate only with full beats, and random cells of 64 to 1,518
+bytes fill about 96% of them (65-byte cells about half). Control latency is measured as in the
 adapter, from the acceptance of a message's last beat at the sending port to the first beat of
 that message at the receiving port. For loss recovery a flit arrives when its last beat reaches
 the receiver's PHY input, and the time runs from the arrival of the first accepted flit sent

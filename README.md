@@ -245,7 +245,7 @@ The figures come from two `kor_plink` instances joined by the testbench's channe
 | Utilization, 1% of flits uncorrectable in both directions, both cell ports saturated, 64-cycle channel | at least 90%, every byte once and in order | 99.46% over 3,000 flits (the model predicts 98.86%), every byte once and in order | `make -C dv plink_loss` |
 | Utilization, random bit errors at 1e-5 on every lane, 64-cycle channel | at least 95% | 100.00% | `make -C dv plink_ber` |
 | Loss recovery, worst of 6 single losses | at most 2 x channel + 64 cycles | 72 cycles at a 16-cycle channel (limit 96), 168 at 64 (limit 192) | `make -C dv plink_recovery` |
-| Isolation: a lost flit holding only cell 0 slots | cell 1 and control not delayed | 6 cases, cell 1 and control bytes behind the loss delivered before the replay | `make -C dv plink_isolation` |
+| Isolation: a lost flit holding only cell 0 slots | cell 1 and control never wait for its replay, and are delayed only by replays sent ahead of them, 4 cycles each | 6 cases, cell 1 and control bytes behind the loss delivered before the replay | `make -C dv plink_isolation` |
 | Isolation: cell 1's credits never return | the other classes at full share | cell 0 and control take 99.99% of the slots (cell 0 0.8950, control 0.1049 against a 10% cap) | `make -C dv plink_isolation` |
 | Cell 0 slot share over 10,000 flits, control at a 10% cap, no errors | within 2% of the weight share | 1:1 gives 0.5000, 3:1 gives 0.7500, 7:1 gives 0.8750, 1:7 gives 0.1250 | `make -C dv plink_fair` |
 | The same at 1% uncorrectable flits, 64-cycle channel (review row PL2) | within 2% of the weight share | 7:1 gives 0.8750, 1:7 gives 0.1250 | `make -C dv plink_fairloss` |

@@ -926,14 +926,19 @@ when its map changes, at the switch flit or, for A, at the flit boundary where
 it applies a late request. ``TX_MASK``, ``RX_MASK`` and the map registers show
 the new values from then on.
 
-As an example, take a ``LEAD`` of 64 and a repair decided while B's RX has
-completed 1000 flits, so ``N`` is 1064. Suppose the B to A direction loses every
-flit that carries the request until A's TX has handed off flit 1070. B has
-switched alone at flit 1064, so every A to B flit from then on is rejected, but
-the rejected-flit count stays held (see Retrain). The first copy A accepts is
-late, A switches at its next flit boundary and rewinds, and traffic runs on the
-spare with no retrain. Its acknowledgement reaches B in the next link records,
-and B stops sending the request.
+As an example, take a ``LEAD`` of 64, a ``RETRAIN_LIMIT`` of 70 and a repair
+decided while B's RX has completed 1000 flits, so ``N`` is 1064. Suppose the B
+to A direction loses every flit that carries the request until A's TX has
+handed off flit 1070. B has switched alone at flit 1064, so every A to B flit
+from then on is rejected, but B's rejected-flit count stays held (see Retrain).
+A's count is not held. A had handed off flit 1000 before B decided, so fewer
+than 70 flit times pass from the decision until A hands off flit 1070, and A
+rejects fewer than 70 flits in a row. The first copy A accepts is late, A
+switches at its next flit boundary and rewinds, and traffic runs on the spare
+with no retrain. Its acknowledgement reaches B in the next link records, and B
+stops sending the request. With the default ``RETRAIN_LIMIT`` of 32, A would
+start a warm retrain instead, and training would bring the link up with the
+mask B asked for.
 
 Width change
 ------------

@@ -329,7 +329,7 @@ Bits       Field
 3          ``end``: a cell or message ends in this slot
 9:4        Byte count minus one (count 1 to 64)
 15:10      End position, the slot byte index of the last byte of the ending
-           cell, meaningful when ``end`` is 1
+           cell when ``end`` is 1, free when ``end`` is 0
 =========  ==============================================================
 
 An empty slot has an all-zero descriptor. Slot bytes beyond the count are sent

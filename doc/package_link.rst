@@ -204,7 +204,7 @@ Bits   Field    Meaning
 2:1    class    0 cell 0, 1 cell 1, 2 control
 3      has_end  A cell or control message ends in this slot
 9:4    count    Number of bytes in the slot minus 1
-15:10  end_pos  Byte position of that end, 0 to 63
+15:10  end_pos  Byte position of that end, 0 to 63, free when ``has_end`` is 0
 27:16  index    The slot's index in its class, modulo 4,096
 31:28           Reserved
 ====== ======== ============================================================================

@@ -834,11 +834,14 @@ Lane monitor
 ============
 
 The lane monitor checks the CRC-8 of every 4-word share on every RX physical
-lane, in use or not, after deskew and before the RX remap, in training and in
-flit mode. A failed share, or a share during which lock was low in any cycle,
-is one error of that lane. It adds one to the lane's lifetime count
-(``LANE_ERR``), a 32-bit count that saturates. Loss of lock has no other effect
-on the monitor.
+lane, in use or not, after deskew and before the RX remap, while the RX is
+trained (from the last step of Training until the next retrain) and in flit
+mode. A lane that training failed, for its skew for example, is checked too.
+Nothing is checked while the RX is still training, so a partner that sends
+nothing adds nothing to ``LANE_ERR``. A failed share, or a share during which
+lock was low in any cycle, is one error of that lane. It adds one to the lane's
+lifetime count (``LANE_ERR``), a 32-bit count that saturates. Loss of lock has
+no other effect on the monitor.
 
 The windowed counters, which drive repair, are charged only in flit mode and
 only from flits in which exactly one lane fails among the lanes not already in

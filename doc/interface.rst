@@ -1180,10 +1180,12 @@ Address        Name                  Access  Reset         Description
 
 Every counter is 32 bits and saturates at 0xFFFFFFFF. A counter can step by
 more than one in a cycle. The byte counters add the bytes of a slot or beat,
-and ``PROTO_ERR`` adds one for each of the three protocol errors found in the
-cycle, so it can step by up to 3. For ``WINDOW``, ``THRESHOLD``, ``LEAD``,
-``RETRAIN_LIMIT`` and the two weights, a written 0 is used as 1, while the
-register reads back the 0 that was written.
+and ``TX_BYTES`` counts a slot when it joins the flit being assembled, so the
+bytes of slots that a cold flush empties from that flit stay counted although
+they are never sent. ``PROTO_ERR`` adds one for each of the three protocol
+errors found in the cycle, so it can step by up to 3. For ``WINDOW``,
+``THRESHOLD``, ``LEAD``, ``RETRAIN_LIMIT`` and the two weights, a written 0 is
+used as 1, while the register reads back the 0 that was written.
 
 =======  =========================  ======================================================
 Reg      Bits                       Field

@@ -965,7 +965,10 @@ Retrain
 
 A retrain takes both directions back to training. It is started by any of the
 causes below and takes effect at the next flit boundary, from which the side
-that starts it sends training sets.
+that starts it sends training sets. From its restart a side's RX takes no new
+word, but a flit whose four beats it had received in flit mode is still judged
+in the cycles after and taken as usual, its link record with acks and credits
+included.
 
 =============================================================  ======
 Cause                                                          Kind

@@ -466,8 +466,13 @@ more. The bucket counts in units of 1/256 byte and is empty after reset. Every
 cycle it gains ``BUCKET_RATE`` units, up to ``BUCKET_DEPTH * 256``, also while
 the link is down. Every control slot sent takes 64 bytes (16,384 units) from
 it, whatever the slot holds, because that is what the slot takes from the link.
-A control slot sent with less than that in the bucket empties it, so the
-bucket never goes below zero. A flush leaves the bucket as it is. Without
+In a cycle that sends a control slot, the bucket becomes its level plus that
+cycle's refill less 16,384 units, or zero if that is negative, and the cap of
+``BUCKET_DEPTH * 256`` is applied to that result, so the slot is paid before
+the cap binds. At a ``BUCKET_DEPTH`` of 64 and the default rate, control
+therefore takes one slot in 9 of a saturated link, because the bucket holds
+2,048 units after each control slot, is full again 7 cycles later, and the
+priority test below adds one cycle. A flush leaves the bucket as it is. Without
 tokens, control is served only in a slot that neither cell class can use.
 
 The priority test is made one cycle ahead and leaves out that cycle's refill.

@@ -30,6 +30,10 @@ PARAMS_plink_ctrl_off := CTRL_EN=0
 
 VERILATOR ?= verilator
 SLANG ?= slang
+JOBS ?= $(shell nproc)
+
+# A make of our own takes JOBS jobs, or shares the job pool that a parent make passes down
+JOBS_FLAG = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
 
 .PHONY: all lint test elab formal model synth synth-units equiv pnr gls clean coverage mutants
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(BUILDS))
@@ -38,7 +42,13 @@ SLANG ?= slang
 
 all: lint test elab
 
-lint: $(addprefix lint-,$(BUILDS)) lint-tm $(addprefix lint-,$(PLINK_BUILDS))
+LINT_TARGETS := $(addprefix lint-,$(BUILDS)) lint-tm $(addprefix lint-,$(PLINK_BUILDS))
+ELAB_TARGETS := $(addprefix elab-,$(BUILDS)) elab-tm $(addprefix elab-,$(PLINK_BUILDS))
+
+# The builds are independent, so lint and elab run them side by side. Every build is tried,
+# each one's output is printed in one piece, and any failure fails the target.
+lint:
+	@$(MAKE) --no-print-directory -k -Otarget $(JOBS_FLAG) $(LINT_TARGETS)
 
 # Lint each build twice: the design alone, and with the bound checkers as simulation reads it
 $(addprefix lint-,$(BUILDS)): lint-%:
@@ -65,7 +75,8 @@ $(addprefix lint-,$(PLINK_BUILDS)): lint-%:
 test:
 	$(MAKE) -C dv test
 
-elab: $(addprefix elab-,$(BUILDS)) elab-tm $(addprefix elab-,$(PLINK_BUILDS))
+elab:
+	@$(MAKE) --no-print-directory -k -Otarget $(JOBS_FLAG) $(ELAB_TARGETS)
 
 $(addprefix elab-,$(BUILDS)): elab-%:
 	$(ELAB) $(addprefix -G ,$(PARAMS_$*)) -f $(RTL_LIST)

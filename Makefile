@@ -88,14 +88,30 @@ $(addprefix elab-,$(PLINK_BUILDS)): elab-%:
 	$(ELAB_PLINK) $(addprefix -G ,$(PARAMS_$*)) -f $(PLINK_RTL_LIST)
 
 # Line and branch coverage of the RTL over the top-level runs of each block (COVERAGE_MIN in
-# percent)
+# percent). The runs of the three blocks share one job pool, and each block's report and
+# threshold check follow, one block after another.
 COVERAGE_MIN ?= 90
+COVERAGE_BLOCKS := adapter tm plink
+COVERAGE_adapter := -f coverage.mk COVERAGE_MIN=$(COVERAGE_MIN) COV_BUILD=$(abspath $(BUILD_DIR))/coverage
+COVERAGE_tm := -f tm_coverage.mk TM_COV_MIN=$(COVERAGE_MIN) \
+	TM_COV_BUILD=$(abspath $(BUILD_DIR))/coverage-tm
+COVERAGE_plink := -f plink_coverage.mk PLINK_COV_MIN=$(COVERAGE_MIN) \
+	PLINK_COV_BUILD=$(abspath $(BUILD_DIR))/coverage-plink
+COVERAGE_GOAL_adapter := coverage
+COVERAGE_GOAL_tm := tm-coverage
+COVERAGE_GOAL_plink := plink-coverage
+
+.PHONY: $(addprefix coverage-pool-,$(COVERAGE_BLOCKS))
+
 coverage:
-	$(MAKE) -C dv -f coverage.mk COVERAGE_MIN=$(COVERAGE_MIN) COV_BUILD=$(abspath $(BUILD_DIR))/coverage
-	$(MAKE) -C dv -f tm_coverage.mk TM_COV_MIN=$(COVERAGE_MIN) \
-		TM_COV_BUILD=$(abspath $(BUILD_DIR))/coverage-tm
-	$(MAKE) -C dv -f plink_coverage.mk PLINK_COV_MIN=$(COVERAGE_MIN) \
-		PLINK_COV_BUILD=$(abspath $(BUILD_DIR))/coverage-plink
+	@$(MAKE) --no-print-directory -k $(JOBS_FLAG) $(addprefix coverage-pool-,$(COVERAGE_BLOCKS)); \
+	status=$$?; \
+	$(foreach block,$(COVERAGE_BLOCKS),$(MAKE) -C dv $(COVERAGE_$(block)) \
+		$(COVERAGE_GOAL_$(block))-verdict || status=1;) \
+	exit $$status
+
+$(addprefix coverage-pool-,$(COVERAGE_BLOCKS)): coverage-pool-%:
+	$(MAKE) -C dv $(COVERAGE_$*) $(COVERAGE_GOAL_$*)-pool
 
 # One-line RTL faults of the mutant table, each run on its own copy of the design
 mutants:

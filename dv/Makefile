@@ -5,6 +5,9 @@ BUILD ?= $(ROOT)/build/dv
 SEED ?= 1
 JOBS ?= $(shell nproc)
 
+# A make of our own takes JOBS jobs, or shares the job pool that a parent make passes down
+JOBS_FLAG = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
+
 include $(ROOT)/tools/sim.mk
 
 TB_SOURCES := $(wildcard $(ROOT)/dv/tb/*.sv)

@@ -44,12 +44,22 @@ COV_CONFIGS := $(sort $(foreach run,$(COV_RUNS),$(call cov_config,$(run))))
 COV_MODELS := $(foreach config,$(COV_CONFIGS),$(COV_BUILD)/models/$(config)/kor_tb_top)
 COV_DATS := $(foreach run,$(COV_RUNS),$(foreach test,$(COV_TESTS_$(run)),$(COV_BUILD)/runs/$(run).$(test)/coverage.dat))
 
-.PHONY: coverage coverage-models coverage-runs
+.PHONY: coverage coverage-pool coverage-verdict coverage-models coverage-runs
 
 # Every run is attempted, the passing ones are merged and reported, and any failure fails the target
 coverage:
-	rm -rf $(COV_BUILD)/runs $(COV_BUILD)/merged.dat $(COV_BUILD)/annotated $(COV_BUILD)/report.txt
-	@$(MAKE) --no-print-directory -f $(COV_MAKEFILE) -k -j$(JOBS) coverage-runs; runs=$$?; \
+	@$(MAKE) --no-print-directory -f $(COV_MAKEFILE) coverage-pool
+	@$(MAKE) --no-print-directory -f $(COV_MAKEFILE) coverage-verdict
+
+# The pool does the runs and the report, with the report's output in console.txt and its exit
+# status in verdict, so that the top makefile can pool the runs of every block and still print
+# each block's report in one piece.
+coverage-pool:
+	rm -rf $(COV_BUILD)/runs $(COV_BUILD)/merged.dat $(COV_BUILD)/annotated $(COV_BUILD)/report.txt \
+		$(COV_BUILD)/console.txt $(COV_BUILD)/verdict
+	@mkdir -p $(COV_BUILD)
+	@$(MAKE) --no-print-directory -f $(COV_MAKEFILE) -k $(JOBS_FLAG) coverage-runs; runs=$$?; \
+	( \
 	$(SIM_PYTHON) $(ROOT)/dv/tests/check_results.py $(patsubst %/coverage.dat,%/results.xml,$(COV_DATS)); \
 	checked=$$?; \
 	dats=$$(ls $(COV_DATS) 2>/dev/null); \
@@ -64,7 +74,13 @@ coverage:
 	if [ $$runs -ne 0 ] || [ $$checked -ne 0 ]; then \
 		echo "coverage: FAILED because some runs failed, and only the passing ones were merged"; exit 1; \
 	fi; \
-	exit $$report
+	exit $$report \
+	) > $(COV_BUILD)/console.txt 2>&1; \
+	echo $$? > $(COV_BUILD)/verdict
+
+coverage-verdict:
+	@cat $(COV_BUILD)/console.txt
+	@test "$$(cat $(COV_BUILD)/verdict 2>/dev/null)" = 0
 
 coverage-models: $(COV_MODELS)
 
@@ -81,7 +97,7 @@ $(COV_BUILD)/models/%/kor_tb_top: $(COV_BUILD)/sim.f $(COV_SOURCES) $(COV_MAKEFI
 		$(foreach parameter,$(COV_PARAMS_$*),-G$(parameter)) \
 		-LDFLAGS "-Wl,-rpath,$(COCOTB_LIBS) -L$(COCOTB_LIBS) -lcocotbvpi_verilator" \
 		$(COCOTB_MAIN) -f $< > $(@D)/verilator.log 2>&1 || { tail -n 20 $(@D)/verilator.log; exit 1; }
-	$(MAKE) --no-print-directory -s -j$(JOBS) -C $(@D) -f Vtop.mk > $(@D)/compile.log 2>&1 || \
+	$(MAKE) --no-print-directory -s $(JOBS_FLAG) -C $(@D) -f Vtop.mk > $(@D)/compile.log 2>&1 || \
 		{ tail -n 20 $(@D)/compile.log; exit 1; }
 
 # A test's coverage file is kept only when the test passed and the simulator exited cleanly.

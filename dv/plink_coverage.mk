@@ -57,16 +57,26 @@ PLINK_COV_ORDER := $(filter $(PLINK_COV_LONG),$(PLINK_COV_RUNS)) \
 PLINK_COV_DATS := $(foreach run,$(PLINK_COV_ORDER),$(foreach test,$(PLINK_COV_TESTS_$(run)),\
 	$(PLINK_COV_BUILD)/runs/$(run).$(test)/coverage.dat))
 
-.PHONY: plink-coverage plink-coverage-model plink-coverage-runs
+.PHONY: plink-coverage plink-coverage-pool plink-coverage-verdict plink-coverage-model plink-coverage-runs
 
 # Every test is attempted and the passing ones are merged. The figures are those of the
 # package link's own files. The report runs without a cover point list, so its own verdict is
 # not used, only its table and any complaint about the waivers.
 plink-coverage:
+	@$(MAKE) --no-print-directory -f $(PLINK_COV_MAKEFILE) plink-coverage-pool
+	@$(MAKE) --no-print-directory -f $(PLINK_COV_MAKEFILE) plink-coverage-verdict
+
+# The pool does the runs and the report, with the report's output in console.txt and its exit
+# status in verdict, so that the top makefile can pool the runs of every block and still print
+# each block's report in one piece.
+plink-coverage-pool:
 	rm -rf $(PLINK_COV_BUILD)/runs $(PLINK_COV_BUILD)/merged.dat $(PLINK_COV_BUILD)/annotated \
-		$(PLINK_COV_BUILD)/report.txt $(PLINK_COV_BUILD)/full.txt $(PLINK_COV_BUILD)/summary.txt
-	@$(MAKE) --no-print-directory -f $(PLINK_COV_MAKEFILE) -k -j$(JOBS) plink-coverage-runs; \
+		$(PLINK_COV_BUILD)/report.txt $(PLINK_COV_BUILD)/full.txt $(PLINK_COV_BUILD)/summary.txt \
+		$(PLINK_COV_BUILD)/console.txt $(PLINK_COV_BUILD)/verdict
+	@mkdir -p $(PLINK_COV_BUILD)
+	@$(MAKE) --no-print-directory -f $(PLINK_COV_MAKEFILE) -k $(JOBS_FLAG) plink-coverage-runs; \
 	runs=$$?; \
+	( \
 	$(SIM_PYTHON) $(ROOT)/dv/tests/check_results.py \
 		$(patsubst %/coverage.dat,%/results.xml,$(PLINK_COV_DATS)); checked=$$?; \
 	dats=$$(ls $(PLINK_COV_DATS) 2>/dev/null); \
@@ -94,7 +104,13 @@ plink-coverage:
 		echo "plink-coverage: FAILED because some runs failed, and only the passing ones were merged"; \
 		exit 1; \
 	fi; \
-	[ $$covered -eq 0 ] && [ $$waived -ne 0 ]
+	[ $$covered -eq 0 ] && [ $$waived -ne 0 ] \
+	) > $(PLINK_COV_BUILD)/console.txt 2>&1; \
+	echo $$? > $(PLINK_COV_BUILD)/verdict
+
+plink-coverage-verdict:
+	@cat $(PLINK_COV_BUILD)/console.txt
+	@test "$$(cat $(PLINK_COV_BUILD)/verdict 2>/dev/null)" = 0
 
 plink-coverage-model: $(PLINK_COV_MODEL)
 
@@ -110,7 +126,7 @@ $(PLINK_COV_MODEL): $(PLINK_COV_BUILD)/sim.f $(PLINK_COV_SOURCES) $(PLINK_COV_MA
 	$(VERILATOR) -cc --exe -Mdir $(@D) --top-module $(PLINK_TOP) -o $(PLINK_TOP) \
 		$(PLINK_COV_FLAGS) -LDFLAGS "-Wl,-rpath,$(COCOTB_LIBS) -L$(COCOTB_LIBS) -lcocotbvpi_verilator" \
 		$(COCOTB_MAIN) -f $< > $(@D)/verilator.log 2>&1 || { tail -n 20 $(@D)/verilator.log; exit 1; }
-	$(MAKE) --no-print-directory -s -j$(JOBS) -C $(@D) -f Vtop.mk > $(@D)/compile.log 2>&1 || \
+	$(MAKE) --no-print-directory -s $(JOBS_FLAG) -C $(@D) -f Vtop.mk > $(@D)/compile.log 2>&1 || \
 		{ tail -n 20 $(@D)/compile.log; exit 1; }
 
 # One process per test, and a test's coverage is kept only when it passed

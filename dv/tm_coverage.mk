@@ -46,16 +46,25 @@ TM_COV_MODEL := $(TM_COV_BUILD)/model/kor_tm_tb_top
 TM_COV_DATS := $(foreach run,$(TM_COV_RUNS),$(foreach test,$(TM_COV_TESTS_$(run)),\
 	$(TM_COV_BUILD)/runs/$(run).$(test)/coverage.dat))
 
-.PHONY: tm-coverage tm-coverage-model tm-coverage-runs
+.PHONY: tm-coverage tm-coverage-pool tm-coverage-verdict tm-coverage-model tm-coverage-runs
 
 # Every test is attempted and the passing ones are merged. The figures are those of the
 # manager's own files, and the cover points are checked against the manager's own list. The
 # report's verdict then stands for the cover points alone, because it gets no minimum and the
 # manager has no waivers.
 tm-coverage:
+	@$(MAKE) --no-print-directory -f $(TM_COV_MAKEFILE) tm-coverage-pool
+	@$(MAKE) --no-print-directory -f $(TM_COV_MAKEFILE) tm-coverage-verdict
+
+# The pool does the runs and the report, with the report's output in console.txt and its exit
+# status in verdict, so that the top makefile can pool the runs of every block and still print
+# each block's report in one piece.
+tm-coverage-pool:
 	rm -rf $(TM_COV_BUILD)/runs $(TM_COV_BUILD)/merged.dat $(TM_COV_BUILD)/report.txt \
-		$(TM_COV_BUILD)/points.txt
-	@$(MAKE) --no-print-directory -f $(TM_COV_MAKEFILE) -k -j$(JOBS) tm-coverage-runs; runs=$$?; \
+		$(TM_COV_BUILD)/points.txt $(TM_COV_BUILD)/console.txt $(TM_COV_BUILD)/verdict
+	@mkdir -p $(TM_COV_BUILD)
+	@$(MAKE) --no-print-directory -f $(TM_COV_MAKEFILE) -k $(JOBS_FLAG) tm-coverage-runs; runs=$$?; \
+	( \
 	$(SIM_PYTHON) $(ROOT)/dv/tests/check_results.py \
 		$(patsubst %/coverage.dat,%/results.xml,$(TM_COV_DATS)); checked=$$?; \
 	dats=$$(ls $(TM_COV_DATS) 2>/dev/null); \
@@ -77,7 +86,13 @@ tm-coverage:
 		echo "tm-coverage: FAILED because some runs failed, and only the passing ones were merged"; \
 		exit 1; \
 	fi; \
-	[ $$covered -eq 0 ] && [ $$pointed -eq 0 ]
+	[ $$covered -eq 0 ] && [ $$pointed -eq 0 ] \
+	) > $(TM_COV_BUILD)/console.txt 2>&1; \
+	echo $$? > $(TM_COV_BUILD)/verdict
+
+tm-coverage-verdict:
+	@cat $(TM_COV_BUILD)/console.txt
+	@test "$$(cat $(TM_COV_BUILD)/verdict 2>/dev/null)" = 0
 
 tm-coverage-model: $(TM_COV_MODEL)
 
@@ -93,7 +108,7 @@ $(TM_COV_MODEL): $(TM_COV_BUILD)/sim.f $(TM_COV_SOURCES) $(TM_COV_MAKEFILE)
 	$(VERILATOR) -cc --exe -Mdir $(@D) --top-module kor_tm_tb_top -o kor_tm_tb_top \
 		$(TM_COV_FLAGS) -LDFLAGS "-Wl,-rpath,$(COCOTB_LIBS) -L$(COCOTB_LIBS) -lcocotbvpi_verilator" \
 		$(COCOTB_MAIN) -f $< > $(@D)/verilator.log 2>&1 || { tail -n 20 $(@D)/verilator.log; exit 1; }
-	$(MAKE) --no-print-directory -s -j$(JOBS) -C $(@D) -f Vtop.mk > $(@D)/compile.log 2>&1 || \
+	$(MAKE) --no-print-directory -s $(JOBS_FLAG) -C $(@D) -f Vtop.mk > $(@D)/compile.log 2>&1 || \
 		{ tail -n 20 $(@D)/compile.log; exit 1; }
 
 # One process per test, and a test's coverage is kept only when it passed

@@ -140,12 +140,24 @@ include $(ROOT)/dv/plink.mk
 
 .DEFAULT_GOAL := test
 
-.PHONY: test model-test sim $(RUNS)
+.PHONY: test model-test model-and-unit sim $(RUNS)
 
-test: model-test unit
-	@$(MAKE) --no-print-directory -k -j$(JOBS) sim; \
+# The model self-test and the unit testbenches share the pool with the runs. The self-test,
+# the longest of them, starts first, and the short unit runs fill the pool's tail. The stamp is
+# written only when all of them pass, and the target fails without it.
+test:
+	@rm -f $(BUILD)/model-and-unit.passed
+	@$(MAKE) --no-print-directory -k -j$(JOBS) model-test sim model-and-unit; \
 	$(SIM_PYTHON) $(ROOT)/dv/tests/check_results.py --known-fail "$(KNOWN_FAIL) $(PLINK_KNOWN_FAIL)" \
-		$(foreach run,$(TM_RUNS) $(RUNS) $(PLINK_RUNS),$(BUILD)/$(run)/results.xml)
+		$(foreach run,$(TM_RUNS) $(RUNS) $(PLINK_RUNS),$(BUILD)/$(run)/results.xml); \
+	checked=$$?; \
+	if [ ! -f $(BUILD)/model-and-unit.passed ]; then \
+		echo "test: FAILED because the model self-test or a unit testbench failed"; exit 1; \
+	fi; \
+	exit $$checked
+
+model-and-unit: model-test unit
+	@mkdir -p $(BUILD) && touch $(BUILD)/model-and-unit.passed
 
 model-test:
 	cd $(ROOT)/dv/model && PYTHONDONTWRITEBYTECODE=1 $(SIM_PYTHON) -m pytest -q -p no:cacheprovider .

@@ -38,6 +38,10 @@ PROOFS := \
 	tm_sched-bound1 \
 	tm_sched-cover
 
+# The slowest tasks start first, so that the short ones fill the cores behind them
+LONG_PROOFS := tm_qmgr-prove retry_rx-delivery tm_sched-bound0 tm_sched-bound1 class_arb-prove \
+	tm_sched-cover
+
 # ABC can hang with a long TMPDIR when TERM is unset, as it is in CI, so keep it short.
 export TMPDIR := /tmp
 
@@ -50,7 +54,7 @@ all: summary
 
 # A proof counts only if sby left its PASS file. A failed, undecided or broken proof
 # leaves none, and the summary then fails.
-summary: $(PROOFS)
+summary: $(LONG_PROOFS) $(PROOFS)
 	@passed=0; failed=0; \
 	for proof in $(PROOFS); do \
 		if [ -f $(BUILD_DIR)/$$proof/PASS ]; then passed=$$((passed + 1)); \

@@ -30,6 +30,10 @@ PARAMS_plink_ctrl_off := CTRL_EN=0
 
 VERILATOR ?= verilator
 SLANG ?= slang
+JOBS ?= $(shell nproc)
+
+# A make of our own takes JOBS jobs, or shares the job pool that a parent make passes down
+JOBS_FLAG = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
 
 .PHONY: all lint test elab formal model synth synth-units equiv pnr gls clean coverage mutants
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(BUILDS))
@@ -38,7 +42,13 @@ SLANG ?= slang
 
 all: lint test elab
 
-lint: $(addprefix lint-,$(BUILDS)) lint-tm $(addprefix lint-,$(PLINK_BUILDS))
+LINT_TARGETS := $(addprefix lint-,$(BUILDS)) lint-tm $(addprefix lint-,$(PLINK_BUILDS))
+ELAB_TARGETS := $(addprefix elab-,$(BUILDS)) elab-tm $(addprefix elab-,$(PLINK_BUILDS))
+
+# The builds are independent, so lint and elab run them side by side. Every build is tried,
+# each one's output is printed in one piece, and any failure fails the target.
+lint:
+	@$(MAKE) --no-print-directory -k -Otarget $(JOBS_FLAG) $(LINT_TARGETS)
 
 # Lint each build twice: the design alone, and with the bound checkers as simulation reads it
 $(addprefix lint-,$(BUILDS)): lint-%:
@@ -65,7 +75,8 @@ $(addprefix lint-,$(PLINK_BUILDS)): lint-%:
 test:
 	$(MAKE) -C dv test
 
-elab: $(addprefix elab-,$(BUILDS)) elab-tm $(addprefix elab-,$(PLINK_BUILDS))
+elab:
+	@$(MAKE) --no-print-directory -k -Otarget $(JOBS_FLAG) $(ELAB_TARGETS)
 
 $(addprefix elab-,$(BUILDS)): elab-%:
 	$(ELAB) $(addprefix -G ,$(PARAMS_$*)) -f $(RTL_LIST)
@@ -77,14 +88,30 @@ $(addprefix elab-,$(PLINK_BUILDS)): elab-%:
 	$(ELAB_PLINK) $(addprefix -G ,$(PARAMS_$*)) -f $(PLINK_RTL_LIST)
 
 # Line and branch coverage of the RTL over the top-level runs of each block (COVERAGE_MIN in
-# percent)
+# percent). The runs of the three blocks share one job pool, and each block's report and
+# threshold check follow, one block after another.
 COVERAGE_MIN ?= 90
+COVERAGE_BLOCKS := adapter tm plink
+COVERAGE_adapter := -f coverage.mk COVERAGE_MIN=$(COVERAGE_MIN) COV_BUILD=$(abspath $(BUILD_DIR))/coverage
+COVERAGE_tm := -f tm_coverage.mk TM_COV_MIN=$(COVERAGE_MIN) \
+	TM_COV_BUILD=$(abspath $(BUILD_DIR))/coverage-tm
+COVERAGE_plink := -f plink_coverage.mk PLINK_COV_MIN=$(COVERAGE_MIN) \
+	PLINK_COV_BUILD=$(abspath $(BUILD_DIR))/coverage-plink
+COVERAGE_GOAL_adapter := coverage
+COVERAGE_GOAL_tm := tm-coverage
+COVERAGE_GOAL_plink := plink-coverage
+
+.PHONY: $(addprefix coverage-pool-,$(COVERAGE_BLOCKS))
+
 coverage:
-	$(MAKE) -C dv -f coverage.mk COVERAGE_MIN=$(COVERAGE_MIN) COV_BUILD=$(abspath $(BUILD_DIR))/coverage
-	$(MAKE) -C dv -f tm_coverage.mk TM_COV_MIN=$(COVERAGE_MIN) \
-		TM_COV_BUILD=$(abspath $(BUILD_DIR))/coverage-tm
-	$(MAKE) -C dv -f plink_coverage.mk PLINK_COV_MIN=$(COVERAGE_MIN) \
-		PLINK_COV_BUILD=$(abspath $(BUILD_DIR))/coverage-plink
+	@$(MAKE) --no-print-directory -k $(JOBS_FLAG) $(addprefix coverage-pool-,$(COVERAGE_BLOCKS)); \
+	status=$$?; \
+	$(foreach block,$(COVERAGE_BLOCKS),$(MAKE) -C dv $(COVERAGE_$(block)) \
+		$(COVERAGE_GOAL_$(block))-verdict || status=1;) \
+	exit $$status
+
+$(addprefix coverage-pool-,$(COVERAGE_BLOCKS)): coverage-pool-%:
+	$(MAKE) -C dv $(COVERAGE_$*) $(COVERAGE_GOAL_$*)-pool
 
 # One-line RTL faults of the mutant table, each run on its own copy of the design
 mutants:

@@ -679,8 +679,10 @@ beat b of every flit is on phy_tx_data in a cycle with counter word b.
 
 The receiver reads the partner's sets on the aligned lanes. When the first valid countdown set,
 with countdown k, has its word 3 at the aligned output in cycle T, beat 0 of flit 0 is presented
-in cycle T + 4k + 1 with index 0. From then on the beat output is valid in every cycle with index
-0, 1, 2, 3 repeating, and the receiver is in flit mode. The link is up (``STATUS.LINK_UP``)
+in cycle T + 4k + 1 with index 0, unless a valid set that is not a countdown set is read in
+cycles T + 1 to T + 4k. That set disarms the flit start, and the next valid countdown set arms
+it again. From then on the beat output is valid in every cycle with index 0, 1, 2, 3 repeating,
+and the receiver is in flit mode. The link is up (``STATUS.LINK_UP``)
 while our TX is in Flit and our receiver is in flit mode.
 
 With a 16-cycle channel and lane skews of 0 to 8 words, the link came up 127 to 151 cycles after

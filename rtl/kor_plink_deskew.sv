@@ -306,15 +306,19 @@ module kor_plink_deskew
 
   // Receive flit mode
   // The first valid countdown set fixes the start, because set k ends 4k + 1 words before beat 0
-  // of flit 0 reaches the aligned register.
+  // of flit 0 reaches the aligned register. A training or ready set after it means the partner
+  // gave that countdown up, so we disarm and wait for the next one rather than enter flit mode
+  // on its training sets and restart our own side.
   logic         flit_mode_q;
   logic   [1:0] index_q;
   logic         armed_q;
   phase_t       remaining_q;
   logic         countdown_seen;
+  logic         countdown_dropped;
 
   assign countdown_seen = aligned_set && !flit_mode_q && !armed_q &&
       aligned_fields[0].state == PlTsCountdown;
+  assign countdown_dropped = aligned_set && armed_q && aligned_fields[0].state != PlTsCountdown;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -329,7 +333,10 @@ module kor_plink_deskew
       remaining_q <= '0;
     end else begin
       index_q <= flit_mode_q ? index_q + 1'b1 : '0;
-      if (countdown_seen) begin
+      if (countdown_dropped) begin
+        armed_q     <= 1'b0;
+        remaining_q <= '0;
+      end else if (countdown_seen) begin
         if (aligned_fields[0].countdown == '0) begin
           flit_mode_q <= 1'b1;
         end else begin

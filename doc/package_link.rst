@@ -372,7 +372,10 @@ These details of the sender are seen in the flits it sends and in its counters.
   queued and the newer is dropped.
 * Two requests for the same flit with different numbers are both queued and both served.
 * A replay due in the flit time in which a warm retrain starts is not sent, and the request is
-  lost with the queue, to be asked for again by the receiver.
+  lost with the queue, to be asked for again by the receiver. The requests of every header
+  accepted before the retrain are lost with it too, even those still being worked out when it
+  starts. Such a header's ack and request numbers are still taken, and its requests for
+  unacknowledged flits count in ``REQ_QUEUED``.
 * A flush counts ``(N - U) mod 1024`` dropped flits, taken before any ack still being worked
   out.
 

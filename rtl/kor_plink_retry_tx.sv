@@ -92,6 +92,8 @@ module kor_plink_retry_tx
 
   // Header capture and evaluation
   logic                                 capture_valid;
+  logic                                 capture_stale;
+  logic                                 discard;
   pl_seq_t                              capture_ack;
   pl_req_t                              capture_req      [        NumReqs];
   logic                                 evaluate;
@@ -106,6 +108,7 @@ module kor_plink_retry_tx
   logic           [        NumReqs-1:0] req_open;
   logic           [        NumReqs-1:0] req_acked;
   logic           [        NumReqs-1:0] req_new;
+  logic           [        NumReqs-1:0] req_take;
   logic           [        NumReqs-1:0] req_push;
   logic           [        NumReqs-1:0] req_drop;
   logic           [        NumReqs-1:0] req_never;
@@ -299,6 +302,19 @@ module kor_plink_retry_tx
     end
   end
 
+  // A header taken in or before the retrain cycle is still worked out for its ack and request
+  // numbers, but its requests must not outlive the queue, or they would come back as stale
+  // replays once the link is up again.
+  always_ff @(posedge clk) begin
+    if (!rst_n || link.flush) begin
+      capture_stale <= 1'b0;
+    end else if (rxhdr.valid && rxhdr.accepted) begin
+      capture_stale <= link.retrain;
+    end else if (link.retrain) begin
+      capture_stale <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rxhdr.valid && rxhdr.accepted) begin
       capture_ack <= rxhdr.header.ack;
@@ -336,15 +352,18 @@ module kor_plink_retry_tx
         capture_req[Older].number != last_number;
   end
 
-  // A retrain in the cycle of an evaluation empties the queue first, so the pushes find it free
+  // Stale requests are taken into the emptied queue and lost with it
+  assign discard = link.retrain || capture_stale;
+
   always_comb begin
     queue_ptr_t room;
-    room = link.retrain ? queue_ptr_t'(PlReqQueueDepth) : queue_free;
-    req_push[Older] = evaluate && req_new[Older] && req_open[Older] && room != '0;
-    req_push[Newest] = evaluate && req_new[Newest] && req_open[Newest] &&
-        room > queue_ptr_t'(req_push[Older]);
+    room = discard ? queue_ptr_t'(PlReqQueueDepth) : queue_free;
+    req_take[Older] = evaluate && req_new[Older] && req_open[Older] && room != '0;
+    req_take[Newest] = evaluate && req_new[Newest] && req_open[Newest] &&
+        room > queue_ptr_t'(req_take[Older]);
     for (int r = 0; r < NumReqs; r++) begin
-      req_drop[r]  = evaluate && req_new[r] && (req_acked[r] || (req_open[r] && !req_push[r]));
+      req_push[r]  = req_take[r] && !discard;
+      req_drop[r]  = evaluate && req_new[r] && (req_acked[r] || (req_open[r] && !req_take[r]));
       req_never[r] = evaluate && req_new[r] && !req_open[r] && !req_acked[r];
     end
     push_count = queue_ptr_t'(req_push[Older]) + queue_ptr_t'(req_push[Newest]);
@@ -502,7 +521,7 @@ module kor_plink_retry_tx
     end else begin
       event_data      <= send_new;
       event_replay    <= send_replay;
-      event_queued    <= 2'(req_push[Older]) + 2'(req_push[Newest]);
+      event_queued    <= 2'(req_take[Older]) + 2'(req_take[Newest]);
       event_dropped   <= 2'(req_drop[Older]) + 2'(req_drop[Newest]);
       event_ack_error <= ack_error;
       event_req_error <= req_never != '0;

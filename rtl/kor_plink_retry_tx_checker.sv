@@ -201,6 +201,20 @@ module kor_plink_retry_tx_checker
   assert property (@(posedge clk) disable iff (!rst_n) hold_count <= 3'(SlotsPerFlit))
   else $error("holding register over four slots");
 
+  // Until a header arrives after a warm retrain, the queue stays empty and nothing is replayed
+  logic since_retrain_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) since_retrain_q <= 1'b0;
+    else if (retrain) since_retrain_q <= 1'b1;
+    else if (rx_take) since_retrain_q <= 1'b0;
+  end
+
+  queue_empty_after_retrain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      since_retrain_q |-> queue_count == '0 && !send_replay)
+  else $error("request kept over a warm retrain");
+
   capture_not_overrun :
   assert property (@(posedge clk) disable iff (!rst_n) rx_take |-> !capture_valid || evaluate)
   else $error("received header arrived before the previous one was evaluated");

@@ -406,8 +406,11 @@ module kor_plink_tb_channel
       in_flit <= 1'b0;
       beat <= '0;
     end else begin
+      // A set after a countdown set means the countdown was abandoned, so no flit follows
       if (!in_flit && set_seen && set_fields[18:16] == TbTsCountdown) begin
         start_timer <= 8'(4 * set_fields[23:20] + 1);
+      end else if (!in_flit && set_seen) begin
+        start_timer <= '0;
       end else if (start_timer != 0) begin
         start_timer <= start_timer - 1;
       end

@@ -7,7 +7,7 @@ from collections import deque
 from dataclasses import dataclass, field
 
 import cocotb
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, Event, FallingEdge, First, RisingEdge
 from cocotb.utils import get_sim_time
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame
@@ -75,6 +75,15 @@ CTRL_CLEAR_COUNTERS = 1 << 2
 STATUS_LINK_UP = 1 << 3
 STATUS_RX_REVERSED = 1 << 4
 STATUS_RX_TRAINED = 1 << 5
+
+# Training sets
+LANE_BITS = 160
+TS_MARKER_WORD = int("4B7ED2C5" * 5, 16)
+TS_INVERTED_WORD = TS_MARKER_WORD ^ ((1 << LANE_BITS) - 1)
+TS_TRAINING = 1
+TS_READY = 2
+TS_COUNTDOWN = 3
+SET_CYCLES = 4
 
 
 def lane_corrected(lane: int) -> int:
@@ -264,6 +273,83 @@ class Channel:
 
     def hit_cycle(self, index: int) -> int:
         return resolved(self.signal("rule_cycle")) >> (64 * index) & (2**64 - 1)
+
+
+@dataclass
+class TrainingSet:
+    cycle: int
+    state: int
+    countdown: int
+    cold: bool
+
+
+def set_fields(word: int) -> TrainingSet | None:
+    """Fields of a training-set word 1, or None when its check byte or state is wrong."""
+    data = word & 0xFFFFFFFF
+    check = (data ^ data >> 8 ^ data >> 16 ^ data >> 24 ^ 0xA5) & 0xFF
+    state = word >> 16 & 7
+    if word >> 32 & 0xFF != check or not TS_TRAINING <= state <= TS_COUNTDOWN:
+        return None
+    return TrainingSet(0, state, word >> 20 & 0xF, bool(word >> 19 & 1))
+
+
+class SetWatch:
+    def __init__(self, predicate):
+        self.predicate = predicate
+        self.found: TrainingSet | None = None
+        self.event = Event()
+
+    async def wait(self, clock, timeout: int) -> TrainingSet | None:
+        """The set caught, or None after timeout cycles."""
+        await First(self.event.wait(), ClockCycles(clock, timeout))
+        return self.found
+
+
+class TxSets:
+    """Training sets on TX lane 0 of one side, as phy_tx_data carries them.
+
+    A set is reported to the waiters at its word 1, so that a test can act while the set is
+    still on the lanes, and kept in sets, stamped with the cycle of word 1, once words 2 and 3
+    confirm it. This reads the lanes every cycle, so it suits runs of a few thousand cycles.
+    """
+
+    def __init__(self, env: "PlinkEnv", name: str):
+        self.env = env
+        self.name = name
+        self.data = getattr(env.dut, f"{name}_phy_tx_data")
+        self.sets: list[TrainingSet] = []
+        self.waiters: list = []
+        cocotb.start_soon(self._run())
+
+    def watch(self, predicate) -> "SetWatch":
+        """Catch the first set from now on for which predicate holds."""
+        watch = SetWatch(predicate)
+        self.waiters.append(watch)
+        return watch
+
+    def since(self, cycle: int) -> list:
+        return [found for found in self.sets if found.cycle >= cycle]
+
+    async def _run(self) -> None:
+        mask = (1 << LANE_BITS) - 1
+        words = deque(maxlen=4)
+        while True:
+            await FallingEdge(self.env.dut.clk)
+            words.append(resolved(self.data) & mask)
+            if len(words) >= 2 and words[-2] == TS_MARKER_WORD:
+                found = set_fields(words[-1])
+                if found is not None:
+                    found.cycle = self.env.cycle()
+                    for watch in [item for item in self.waiters if item.predicate(found)]:
+                        self.waiters.remove(watch)
+                        watch.found = found
+                        watch.event.set()
+            if len(words) == 4 and words[0] == TS_MARKER_WORD and words[2] == TS_INVERTED_WORD \
+                    and words[3] == words[1]:
+                found = set_fields(words[1])
+                if found is not None:
+                    found.cycle = self.env.cycle() - 2
+                    self.sets.append(found)
 
 
 class ClassScoreboard:

@@ -5,8 +5,9 @@ from cocotb.triggers import ClockCycles, FallingEdge, First, RisingEdge, Timer
 
 from plink_env import (COLD_RESTARTS, CTRL, CTRL_ENABLE, CTRL_RETRAIN, DIRECTION, ERROR_COUNTERS,
                        FEC_REJECTS, INT_ENABLE, INT_STATUS, PARTNER, RETRAIN_LIMIT, RETRAINS,
-                       SIDES, STATUS, STATUS_LINK_UP, STATUS_RX_REVERSED, STATUS_RX_TRAINED,
-                       PlinkEnv, Rule, resolved)
+                       SET_CYCLES, SIDES, STATUS, STATUS_LINK_UP, STATUS_RX_REVERSED,
+                       STATUS_RX_TRAINED, TS_COUNTDOWN, TS_TRAINING, PlinkEnv, Rule, TxSets,
+                       resolved)
 from test_plink_link import bring_up, start
 
 INT_LINK_UP = 1 << 0
@@ -27,6 +28,11 @@ BRING_UP_TOLERANCE = 2
 RETRY_WAIT = 2048
 SEARCH_CYCLES = 256
 RETRY_SLACK = 96
+
+# TX word on phy_tx_data to the partner's beat output, less the channel and skew
+RECEIVE_LATENCY = 2
+# Cycles the link must stay up, with no training set on any lane, after a recovery
+HOLD_CYCLES = 400
 
 # Skew in words per TX lane and reversal, for A to B and then B to A
 SKEW_PATTERNS = [
@@ -288,5 +294,147 @@ async def test_management_retrain(dut):
             assert retrains == 1, (f"retrain written on {name.upper()}: {side.upper()} counted "
                                    f"{retrains}, expected 1 ({PARTNER[name].upper()} follows "
                                    "the training sets it sees)")
+    await no_protocol_errors(env)
+    await finish(env, flags)
+
+
+def retrain_bound(delay: int) -> int:
+    """Cycles from a retrain command to the link up on both sides. One bring-up as the
+    specification measured it, plus the partner's reaction to our training sets (channel,
+    receive latency, and a set boundary on each side). We allow all of that twice, so that a
+    side may restart once more while the two countdowns settle."""
+    follow = delay + RECEIVE_LATENCY + 2 * SET_CYCLES
+    return 2 * (BRING_UP_CYCLES[1] + follow)
+
+
+def is_countdown(number: int):
+    return lambda found: found.state == TS_COUNTDOWN and found.countdown == number
+
+
+async def retrain(env: PlinkEnv, name: str) -> int:
+    """Write the retrain command, and give the cycle in which the write completed."""
+    await env.write(name, CTRL, CTRL_ENABLE | CTRL_RETRAIN)
+    return env.cycle()
+
+
+async def wait_both_up(env: PlinkEnv, lanes: dict, since: int, bound: int) -> int:
+    """Poll STATUS on both sides until both show LINK_UP in one round, and give the cycle of
+    that round. Fails once bound cycles have passed since the command."""
+    while True:
+        up = [bool(await env.read(name, STATUS) & STATUS_LINK_UP) for name in SIDES]
+        if all(up):
+            return env.cycle()
+        if env.cycle() - since > bound:
+            states = {name.upper(): hex(await env.read(name, STATUS)) for name in SIDES}
+            started = {name.upper(): sum(1 for found in lanes[name].since(since)
+                                         if found.countdown == 7 and found.state == TS_COUNTDOWN)
+                       for name in SIDES}
+            entries = {direction: env.channels[direction].count("mode_entries")
+                       for direction in ("ab", "ba")}
+            raise AssertionError(
+                f"link not up on both sides {env.cycle() - since} cycles after the retrain "
+                f"written at cycle {since}, bound {bound}: STATUS {states}, countdowns started "
+                f"since {started}, flit mode entries of the channels {entries}")
+
+
+async def check_cut(env: PlinkEnv, lanes: TxSets, after: int) -> None:
+    """The side went to training within two set boundaries of the command."""
+    await ClockCycles(env.dut.clk, 4 * SET_CYCLES)
+    seen = lanes.since(after - SET_CYCLES)
+    states = [(found.state, found.countdown) for found in seen[:3]]
+    training = [found for found in seen[:3] if found.state == TS_TRAINING]
+    assert training, (f"{lanes.name.upper()} sent no training set within two sets of the "
+                      f"retrain at cycle {after}: sets {states}")
+    env.log.info("%s retrain at cycle %d: sets on its lanes from then %s", lanes.name.upper(),
+                 after, states)
+
+
+async def check_stays_up(env: PlinkEnv, lanes: dict, up_cycle: int) -> None:
+    entries = {direction: channel.count("mode_entries")
+               for direction, channel in env.channels.items()}
+    await ClockCycles(env.dut.clk, HOLD_CYCLES)
+    for name in SIDES:
+        status = await env.read(name, STATUS)
+        assert status & STATUS_LINK_UP, \
+            f"{name.upper()} STATUS {status:#x} {HOLD_CYCLES} cycles after the link came up"
+        sets = lanes[name].since(up_cycle)
+        assert not sets, (f"{name.upper()} sent {len(sets)} training sets after the link came "
+                          f"up at cycle {up_cycle}, the first at cycle {sets[0].cycle}")
+    for direction, channel in env.channels.items():
+        assert channel.count("mode_entries") == entries[direction], \
+            f"channel {direction} entered flit mode again after the link came up"
+
+
+async def no_link_errors(env: PlinkEnv) -> None:
+    for name in SIDES:
+        for counter, address in ERROR_COUNTERS.items():
+            value = await env.read(name, address)
+            assert value == 0, f"{name.upper()} {counter} = {value}"
+
+
+@cocotb.test()
+async def test_retrain_in_countdown_from_reset(dut):
+    """A retrain written on B in the first set of its first countdown after reset: the link
+    comes up within the retrain bound, stays up, and carries traffic."""
+    env = PlinkEnv(dut)
+    lanes = {name: TxSets(env, name) for name in SIDES}
+    watch = lanes["b"].watch(is_countdown(7))
+    await env.reset()
+    bound = retrain_bound(env.channels["ab"].delay())
+    found = await watch.wait(dut.clk, 5000)
+    assert found is not None, "B never started a countdown after reset"
+
+    written = await retrain(env, "b")
+    env.log.info("B countdown 7 on its lanes at cycle %d, retrain written at cycle %d",
+                 found.cycle, written)
+    await check_cut(env, lanes["b"], found.cycle + SET_CYCLES)
+    up_cycle = await wait_both_up(env, lanes, written, bound)
+    figure(env, "link up after a retrain in the first countdown set from reset",
+           f"{up_cycle - written} cycles", f"at most {bound}")
+    await check_stays_up(env, lanes, up_cycle)
+
+    # Both sides are still cold at the command, so traffic starts once the link is up
+    env.backpressure(BACKPRESSURE)
+    for name in SIDES:
+        for cls in env.classes():
+            env.send_random(name, cls, 6)
+    await env.drain(timeout=20000)
+    env.no_backpressure()
+    await no_link_errors(env)
+    env.report()
+    env.check()
+
+
+@cocotb.test()
+async def test_second_retrain_in_partner_countdown(dut):
+    """Under traffic, a retrain written on A, and a second one while B counts down after the
+    first: the link comes up within the retrain bound, stays up, and nothing is lost."""
+    env = await start(dut, delay=16)
+    lanes = {name: TxSets(env, name) for name in SIDES}
+    bound = retrain_bound(env.channels["ab"].delay())
+    await bring_up(env)
+    flags = await saturate_all(env)
+    await ClockCycles(dut.clk, 300)
+
+    # The bound holds for a retrain written in flit mode
+    written = await retrain(env, "a")
+    await check_cut(env, lanes["a"], written)
+    up_cycle = await wait_both_up(env, lanes, written, bound)
+    figure(env, "link up after a retrain in flit mode", f"{up_cycle - written} cycles",
+           f"at most {bound}")
+    await ClockCycles(dut.clk, 300)
+
+    first = await retrain(env, "a")
+    watch = lanes["b"].watch(is_countdown(7))
+    found = await watch.wait(dut.clk, bound)
+    assert found is not None, f"B started no countdown within {bound} cycles of the retrain"
+    written = await retrain(env, "a")
+    env.log.info("retrain on A at cycle %d, B countdown 7 on its lanes at cycle %d, second "
+                 "retrain written at cycle %d", first, found.cycle, written)
+    await check_cut(env, lanes["a"], written)
+    up_cycle = await wait_both_up(env, lanes, written, bound)
+    figure(env, "link up after a second retrain in the partner's countdown",
+           f"{up_cycle - written} cycles", f"at most {bound}")
+    await check_stays_up(env, lanes, up_cycle)
     await no_protocol_errors(env)
     await finish(env, flags)

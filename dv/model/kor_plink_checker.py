@@ -7,6 +7,10 @@ from kor_plink_model import (CLASS_CTRL, CLASSES, CREDIT_MOD, INDEX_MOD, KIND_DA
 from kor_plink_link import REQUEST_QUEUE_DEPTH, REQUEST_TIMEOUT, REPLAY_TIMEOUT
 
 FLIT_CYCLES = 4
+# The earliest flit time that can answer a request, from the arrival of its header's last beat
+# at the PHY input: two cycles to the deskew output, two more before the request takes effect,
+# and the flit kind is chosen a cycle ahead. We allow one cycle less for the arrival stamp.
+REQUEST_LAG = 4
 
 SIDES = ("A", "B")
 NEVER = float("inf")
@@ -352,9 +356,21 @@ class ProtocolChecker:
                     self._fail(record, f"replay of {header.seq} with other descriptors")
                 if absolute < side.acked_at(cycle - self.slack):
                     self._fail(record, f"replay of {header.seq}, already acknowledged")
-                match = [item for item in side.pending
-                         if item[1] == absolute and item[0] <= cycle]
+                due = [item for item in side.pending if item[0] + REQUEST_LAG <= cycle]
+                match = [item for item in due if item[1] == absolute]
+                if not match and side.held:
+                    self._judge_held_by_replay(side, header.seq, cycle)
+                    due = [item for item in side.pending if item[0] + REQUEST_LAG <= cycle]
+                    match = [item for item in due if item[1] == absolute]
                 if match:
+                    # Requests are served in arrival order, and only one whose flit was
+                    # acknowledged in the meantime is skipped
+                    acked = side.acked_at(cycle)
+                    ahead = [item for item in due[:due.index(match[0])] if item[1] >= acked]
+                    if ahead and not side.queue_overflow:
+                        self._fail(record, f"replay of {header.seq} ahead of "
+                                           f"{ahead[0][1] % SEQ_MOD}, whose request arrived "
+                                           f"first, at cycle {ahead[0][0]}")
                     side.pending.remove(match[0])
                 else:
                     self._fail(record, f"replay of {header.seq} that no request asked for")
@@ -420,26 +436,37 @@ class ProtocolChecker:
         if old_newest is None or not old_newest.valid:
             if header.req0.number != 1 or header.req1.valid:
                 self._fail(record, f"first request numbered {header.req0.number}")
+        elif (side.first_after_training and side.retrained_at >= 0 and header.req1.valid
+              and header.req1.number == (old_newest.number + 1) % 256
+              and header.req0.number == (old_newest.number + 2) % 256):
+            # The flit ticked just before a warm restart is not sent, and its header can be
+            # the only one that carried the request before the newest. Both requests were
+            # made before the restart.
+            self._take_request(record, side, header.req1, cycle, side.retrained_at)
+            self._take_request(record, side, header.req0, cycle, side.retrained_at)
+            return
         else:
             if header.req0.number != (old_newest.number + 1) % 256:
                 self._fail(record, f"request number {header.req0.number} after "
                                    f"{old_newest.number}")
             if header.req1 != old_newest:
                 self._fail(record, "req1 is not the previous newest request")
+        self._take_request(record, side, header.req0, cycle, cycle)
 
+    def _take_request(self, record, side, request, cycle, made) -> None:
         side.counts["requests_sent"] += 1
         if side.held:
-            self._judge_held_by_request(side, header.req0.seq, cycle)
+            self._judge_held_by_request(side, request.seq, cycle)
         reference = side.expected_at(cycle - self.slack)
-        absolute = reference + (header.req0.seq - reference) % SEQ_MOD
+        absolute = reference + (request.seq - reference) % SEQ_MOD
         if absolute - reference >= WINDOW or absolute >= side.frontier_at(cycle):
-            self._fail(record, f"request for {header.req0.seq}, not known to be sent")
+            self._fail(record, f"request for {request.seq}, not known to be sent")
             return
         if side.received_at.get(absolute, NEVER) <= cycle - self.slack:
-            self._fail(record, f"request for {header.req0.seq}, already received")
+            self._fail(record, f"request for {request.seq}, already received")
         for older in range(side.expected_at(cycle), absolute):
             if side.received_at.get(older, NEVER) > cycle and older not in side.requested_at:
-                self._fail(record, f"request for {header.req0.seq} before the older missing "
+                self._fail(record, f"request for {request.seq} before the older missing "
                                    f"{older % SEQ_MOD}")
                 break
         if absolute in side.requested_at:
@@ -449,9 +476,9 @@ class ProtocolChecker:
             if (last > side.retrained_at
                     and cycle - last < self.request_timeout - self.slack
                     and stalled < self.replay_timeout // 2 - self.slack):
-                self._fail(record, f"request for {header.req0.seq} again after "
+                self._fail(record, f"request for {request.seq} again after "
                                    f"{cycle - last} cycles")
-        side.requested_at[absolute] = cycle
+        side.requested_at[absolute] = made
 
     def _receiver_windows(self, flits: list, restarts: list) -> dict:
         """For each side and warm restart, the last flit the side sent before it and the
@@ -485,13 +512,24 @@ class ProtocolChecker:
         return "accepted", None
 
     # Held flits, taken in arrival order: the receiver took some first part of them
-    def _take_held(self, side: _SideState, count: int) -> None:
+    def _take_held(self, side: _SideState, count: int, requests: bool = False) -> None:
         """Their requests are left out, because the warm retrain clears the request queue.
         Their numbers are left out too, since newer headers may have been taken already."""
         taken = side.held[:count]
         del side.held[:count]
         for when, record, header, _ in taken:
-            self._arrive(record, header, when, requests=False)
+            self._arrive(record, header, when, requests=requests)
+
+    def _judge_held_by_replay(self, side: _SideState, seq: int, cycle: int) -> None:
+        """A replay sent before the restart that answers a request of a held flit shows that
+        the flit and those before it were taken, requests included."""
+        for number, (when, _, header, _) in enumerate(side.held):
+            if when + REQUEST_LAG > cycle:
+                break
+            if any(request.valid and request.seq == seq
+                   for request in (header.req0, header.req1)):
+                self._take_held(side, number + 1, requests=True)
+                return
 
     @staticmethod
     def _drop_held(side: _SideState, first: int) -> None:

@@ -599,7 +599,7 @@ def retrain_behind_gap_log(taken=True):
                      credits=credits, descs=cell0(1)) for cycle in (144, 148)]
     if taken:
         records += [
-            flit(150, "B", ack=0, next=0, credits=credits, req0=Request(1, 3, 6),
+            flit(148, "B", ack=0, next=0, credits=credits, req0=Request(1, 3, 6),
                  req1=Request(1, 2, 1)),
             flit(172, "A", kind=KIND_DATA, replay=1, seq=6, next=7, ack=1023,
                  credits=credits, descs=cell0(6)),
@@ -608,11 +608,11 @@ def retrain_behind_gap_log(taken=True):
         ]
     else:
         records += [
-            flit(150, "B", ack=0, next=0, credits=credits, req0=Request(1, 3, 4),
+            flit(148, "B", ack=0, next=0, credits=credits, req0=Request(1, 3, 4),
                  req1=Request(1, 2, 1)),
-            flit(154, "B", ack=0, next=0, credits=credits, req0=Request(1, 4, 5),
+            flit(152, "B", ack=0, next=0, credits=credits, req0=Request(1, 4, 5),
                  req1=Request(1, 3, 4)),
-            flit(158, "B", ack=0, next=0, credits=credits, req0=Request(1, 5, 6),
+            flit(156, "B", ack=0, next=0, credits=credits, req0=Request(1, 5, 6),
                  req1=Request(1, 4, 5)),
             flit(176, "B", ack=3, next=0, credits=credits, req0=Request(1, 5, 6),
                  req1=Request(1, 4, 5)),
@@ -640,7 +640,7 @@ def test_checker_flits_taken_before_a_retrain_behind_a_gap():
 
     # A request for 4 shows that B did not take it, so acking 5 without the replays is wrong
     records = retrain_behind_gap_log()
-    records[-4] = flit(150, "B", ack=0, next=0, credits=[512, 512, 128],
+    records[-4] = flit(148, "B", ack=0, next=0, credits=[512, 512, 128],
                        req0=Request(1, 3, 4), req1=Request(1, 2, 1))
     report = check(records)
     assert any("ack 5 beyond the flits received in order" in text
@@ -696,6 +696,115 @@ def test_checker_oldest_missing_first():
     report = check(records)
     assert any("request for 1 again after 8 cycles" in text for text in report.violations)
     assert report.counts["B"]["re_requests"] == 1
+
+
+def two_losses_log(first=1, second=2, replay_cycle=92):
+    """A loses 1 and 2, B asks for 1 and then 2, and A replays them."""
+    credits = [512, 512, 128]
+    records = [flit(0, "B", next=0, credits=credits)]
+    for seq in range(4):
+        records.append(flit(24 + 4 * seq, "A", seq not in (1, 2), kind=KIND_DATA, seq=seq,
+                            next=seq + 1, credits=credits, descs=cell0(seq)))
+    records += [
+        flit(64, "B", ack=0, next=0, credits=credits, req0=Request(1, 1, 1)),
+        flit(68, "B", ack=0, next=0, credits=credits, req0=Request(1, 2, 2),
+             req1=Request(1, 1, 1)),
+        flit(replay_cycle, "A", kind=KIND_DATA, replay=1, seq=first, next=4, credits=credits,
+             descs=cell0(first)),
+        flit(replay_cycle + 4, "A", kind=KIND_DATA, replay=1, seq=second, next=4,
+             credits=credits, descs=cell0(second)),
+        flit(140, "B", ack=3, next=0, credits=credits, req0=Request(1, 2, 2),
+             req1=Request(1, 1, 1)),
+    ]
+    return records
+
+
+def test_checker_replays_in_request_order():
+    report = check(two_losses_log())
+    assert report.ok, report.violations
+    report = check(two_losses_log(first=2, second=1))
+    assert any("replay of 2 ahead of 1" in text for text in report.violations), \
+        report.violations
+
+
+def test_checker_replay_before_its_request_took_effect():
+    # The request for 1 reaches A's PHY input in cycle 83
+    report = check(two_losses_log(replay_cycle=84))
+    assert any("replay of 1 that no request asked for" in text for text in report.violations), \
+        report.violations
+
+
+def stale_replay_log(asked_again=True):
+    """A loses 1 and 2, and B's first request header is lost, so A takes both requests from
+    the next one. A replays 1 and retrains warm before it replays 2, which empties its request
+    queue. After training A may replay 2 only for a request that reaches it after the
+    retrain."""
+    credits = [512, 512, 128]
+    records = [flit(0, "B", next=0, credits=credits)]
+    for seq in range(3):
+        records.append(flit(24 + 4 * seq, "A", seq == 0, kind=KIND_DATA, seq=seq,
+                            next=seq + 1, credits=credits, descs=cell0(seq)))
+    newest, older = (Request(1, 3, 2), Request(1, 2, 2)) if asked_again else \
+        (Request(1, 2, 2), Request(1, 1, 1))
+    records += [
+        flit(36, "A", next=3, credits=credits),
+        flit(60, "B", False, ack=0, next=0, credits=credits, req0=Request(1, 1, 1)),
+        flit(64, "B", ack=0, next=0, credits=credits, req0=Request(1, 2, 2),
+             req1=Request(1, 1, 1)),
+        flit(88, "A", kind=KIND_DATA, replay=1, seq=1, next=3, credits=credits,
+             descs=cell0(1)),
+        RestartRecord(100, False),
+        flit(140, "B", ack=0, next=0, credits=credits, req0=newest, req1=older),
+        flit(156, "A", ack=1023, next=3, credits=credits),
+        flit(160, "A", ack=1023, next=3, credits=credits),
+        flit(164, "A", kind=KIND_DATA, replay=1, seq=2, next=3, ack=1023, credits=credits,
+             descs=cell0(2)),
+    ]
+    return records
+
+
+def test_checker_stale_replay_after_warm_retrain():
+    report = check(stale_replay_log())
+    assert report.ok, report.violations
+    report = check(stale_replay_log(asked_again=False))
+    assert any("replay of 2 that no request asked for" in text for text in report.violations), \
+        report.violations
+
+
+def unsent_request_log(restart=True):
+    """A loses 1 to 4. B asks for 1 and 2, and its header that first carried the request
+    for 3 is the flit left unsent at a warm retrain, so its first header after training
+    carries requests 3 and 4."""
+    credits = [512, 512, 128]
+    records = [flit(0, "B", next=0, credits=credits)]
+    for seq in range(5):
+        records.append(flit(24 + 4 * seq, "A", seq == 0, kind=KIND_DATA, seq=seq,
+                            next=seq + 1, credits=credits, descs=cell0(seq)))
+    records += [
+        flit(44, "A", next=5, credits=credits),
+        flit(64, "B", ack=0, next=0, credits=credits, req0=Request(1, 1, 1)),
+        flit(68, "B", ack=0, next=0, credits=credits, req0=Request(1, 2, 2),
+             req1=Request(1, 1, 1)),
+        flit(140, "B", ack=0, next=0, credits=credits, req0=Request(1, 4, 4),
+             req1=Request(1, 3, 3)),
+        flit(150, "A", ack=1023, next=5, credits=credits),
+        flit(164, "A", kind=KIND_DATA, replay=1, seq=3, next=5, ack=1023, credits=credits,
+             descs=cell0(3)),
+        flit(168, "A", kind=KIND_DATA, replay=1, seq=4, next=5, ack=1023, credits=credits,
+             descs=cell0(4)),
+    ]
+    if restart:
+        records.append(RestartRecord(100, False))
+    return records
+
+
+def test_checker_request_number_skipped_by_a_warm_retrain():
+    report = check(unsent_request_log())
+    assert report.ok, report.violations
+    assert report.counts["B"]["requests_sent"] == 4
+    report = check(unsent_request_log(restart=False))
+    assert any("request number 4 after 2" in text for text in report.violations), \
+        report.violations
 
 
 def test_checker_accepts_simulated_runs():

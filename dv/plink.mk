@@ -16,7 +16,7 @@ PLINK_TM_SOURCES := $(ROOT)/dv/tb_plink/kor_plink_tb_pkg.sv \
 
 # Runs: name, test module, test name filter, and optionally the top parameters and the
 # environment. The longest runs come first so that they start first under make -j.
-PLINK_RUNS := plink_fair plink_regs plink_fairloss plink_pl1 plink_replay plink_errors \
+PLINK_RUNS := plink_fair plink_regs plink_stale plink_fairloss plink_pl1 plink_replay plink_errors \
 	plink_pl3 plink_mixed plink_models plink_regirq plink_util16 plink_loss plink_isolation \
 	plink_regcount plink_lanes plink_inject plink_tm plink_ber plink_util64 plink_latency \
 	plink_utilone plink_fec plink_reset plink_deadlane plink_recovery plink_resetone \
@@ -24,7 +24,7 @@ PLINK_RUNS := plink_fair plink_regs plink_fairloss plink_pl1 plink_replay plink_
 
 # Runs that fail on the current design for a fault in the design, reported by the summary
 # without failing it
-PLINK_KNOWN_FAIL := plink_countdown
+PLINK_KNOWN_FAIL := plink_countdown plink_stale
 
 plink_bringup_MODULE := test_plink_link
 plink_bringup_FILTER := test_bring_up
@@ -80,6 +80,8 @@ plink_replay_MODULE := test_plink_replay
 plink_replay_FILTER := test_miscorrected_flit|test_burst_on_replay|test_reverse_flit_lost|test_window_full
 plink_errors_MODULE := test_plink_replay
 plink_errors_FILTER := test_sequence_wrap|test_class_buffer_full_behind_gap|test_request_timeout_written_in_use
+plink_stale_MODULE := test_plink_replay
+plink_stale_FILTER := test_stale_replays_after_warm_retrain
 
 # Counterexamples of the replay models, at a 16-cycle channel
 plink_models_MODULE := test_plink_models

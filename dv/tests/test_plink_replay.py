@@ -850,3 +850,193 @@ async def test_request_timeout_written_in_use(dut):
     assert_no_protocol_errors(seen)
     assert passed, f"re-request for {target} came {again} cycles after the first request"
     await finish(env, request_timeout=SHORT_REQUEST_TIMEOUT)
+
+
+# A run of lost flits answered one request a header, and a warm retrain in the middle of it
+STALE_DELAYS = {"ab": 40, "ba": 17}
+STALE_RUN = 20
+STALE_OFFSETS = range(120, 200, 2)
+STALE_SETTLE = 200
+STALE_RECOVERY = 600
+# The earliest flit time that can answer a request, from the arrival of its header's last beat
+# at the PHY input: two cycles to the deskew output, two before the request takes effect, and
+# the kind is chosen a cycle ahead. We allow one cycle less for the arrival stamp.
+REQUEST_LAG = 4
+# A header that reaches A this close to its restart may or may not have been taken
+TAKEN_UNSURE = 16
+
+
+def gap_after(flits: list, cycle: int) -> tuple:
+    """Last flit before the first gap in a side's flits from cycle on, and the first after."""
+    cycles = [record.cycle for record in flits if record.cycle >= cycle]
+    for before, after in zip(cycles, cycles[1:]):
+        if after - before > FLIT:
+            return before, after
+    raise AssertionError(f"no gap in the flits after cycle {cycle}")
+
+
+def new_requests_from(headers: list, last: int | None) -> list:
+    """(arrival, seq) of the requests a sender takes from headers, in order, when the last
+    request number it took is last. The newest request is new when its number is not last,
+    and the older one when neither is."""
+    taken = []
+    for record in headers:
+        newest, older = record.header.req0, record.header.req1
+        if not newest.valid or newest.number == last:
+            continue
+        if older.valid and older.number != last:
+            taken.append((record.rx_cycle, older.seq))
+        taken.append((record.rx_cycle, newest.seq))
+        last = newest.number
+    return taken
+
+
+def acked(seq: int, ack: int | None) -> bool:
+    return ack is not None and (ack - seq) % SEQ_MOD < SEQ_MOD // 2
+
+
+def replay_order_problems(replays: list, requests: list, acks: list, restart: int) -> list:
+    """Each replay must answer the oldest request not yet served that took effect before it.
+    Requests whose flits were acknowledged in the meantime may be skipped."""
+    problems = []
+    served = [False] * len(requests)
+    for replay in replays:
+        cycle, seq = replay.cycle, replay.header.seq
+        ack = max(((arrival, value) for arrival, value in acks if arrival <= cycle),
+                  default=(None, None))[1]
+        waiting = [number for number, (arrival, _) in enumerate(requests)
+                   if not served[number] and arrival + REQUEST_LAG <= cycle]
+        answers = [number for number in waiting if requests[number][1] == seq]
+        if not answers:
+            problems.append(f"replay of {seq} at cycle {cycle} answers no request that "
+                            f"reached A after its restart at cycle {restart}")
+            continue
+        ahead = [number for number in waiting if number < answers[0]
+                 and not acked(requests[number][1], ack)]
+        if ahead:
+            arrival, older = requests[ahead[0]]
+            problems.append(f"replay of {seq} at cycle {cycle} ahead of {older}, whose request "
+                            f"reached A first, at cycle {arrival}")
+        for number in waiting:
+            if number <= answers[0] and number not in ahead:
+                served[number] = True
+    return problems
+
+
+def stale_replay_check(env: PlinkEnv, written: int) -> tuple:
+    """Problems with A's replays after its retrain, read from the lanes, and the number of
+    requests A had taken and not yet served when it restarted."""
+    ab = records(env, "ab")
+    ba = [record for record in records(env, "ba") if accepted(record)]
+    stop, resume = gap_after(ab, written - FLIT)
+    restart = stop + FLIT
+    _, b_resume = gap_after(ba, restart)
+
+    # Requests that reached A before its restart, and the last request number A took
+    sure = [record for record in ba if record.rx_cycle <= restart - TAKEN_UNSURE]
+    unsure = [record for record in ba
+              if restart - TAKEN_UNSURE < record.rx_cycle <= restart + FLIT]
+    before = new_requests_from(sure + unsure, None)
+    served_before = [record for record in ab if record.cycle <= stop
+                     and record.header.kind == KIND_DATA and record.header.replay]
+    waiting = max(0, len(before) - len(served_before))
+    lasts = [next((record.header.req0.number for record in reversed(sure)
+                   if record.header.req0.valid), None)]
+    lasts += [record.header.req0.number for record in unsure if record.header.req0.valid]
+
+    # Replays after the restart against the requests of B's headers after its own training
+    later = [record for record in ba if record.cycle >= b_resume]
+    acks = [(record.rx_cycle, record.header.ack) for record in ba
+            if record.rx_cycle <= restart - TAKEN_UNSURE or record.cycle >= b_resume]
+    replays = [record for record in ab if record.cycle >= resume
+               and record.header.kind == KIND_DATA and record.header.replay]
+    outcomes = [replay_order_problems(replays, new_requests_from(later, last), acks, restart)
+                for last in dict.fromkeys(lasts)]
+    problems = [] if any(not outcome for outcome in outcomes) else outcomes[0]
+    env.log.info("A restarted at cycle %d, resumed at %d, B resumed at %d; %d requests waiting "
+                 "at the restart, %d replays after it", restart, resume, b_resume, waiting,
+                 len(replays))
+    return problems, waiting
+
+
+async def lose_new_run(env: PlinkEnv, length: int) -> int:
+    """Make A's next length new DATA flits uncorrectable, and give the cycle of the first."""
+    ab = env.channels["ab"]
+    ab.arm(0, Rule(kind="data", replay=False, lose=True, every=True))
+    await ClockCycles(env.dut.clk, 2)
+    start_cycle = env.cycle()
+    first = None
+    while ab.hits(0) < length:
+        assert env.cycle() - start_cycle < 2000, f"only {ab.hits(0)} of {length} flits lost"
+        await ClockCycles(env.dut.clk, 1)
+        if first is None and ab.hits(0):
+            first = ab.hit_cycle(0)
+    ab.disarm(0)
+    return first
+
+
+def check_lost_run(env: PlinkEnv, first: int, length: int) -> None:
+    flits = [record for record in records(env, "ab") if record.cycle >= first]
+    run = flits[:length]
+    assert all("loss" in record.injection and record.header.kind == KIND_DATA
+               and not record.header.replay for record in run), \
+        f"A's flits from cycle {first} are not {length} lost new DATA flits in a row"
+    assert run[-1].cycle - run[0].cycle == FLIT * (length - 1), \
+        f"the {length} lost flits from cycle {first} are not back to back"
+    assert "loss" not in flits[length].injection, f"more than {length} flits lost"
+
+
+async def stale_replay_case(env: PlinkEnv, offset: int) -> tuple:
+    env.start_cycle = env.cycle()
+    await env.reset()
+    await env.write("b", RETRAIN_LIMIT, 0xFFFF)
+    await env.wait_link_up(timeout=LINK_UP_TIMEOUT)
+    flag = env.saturate("a", "cell0", 64, 1500)
+    await ClockCycles(env.dut.clk, STALE_SETTLE)
+
+    first = await lose_new_run(env, STALE_RUN)
+    await wait_past(env, first + offset)
+    await env.write("a", CTRL, CTRL_ENABLE | CTRL_RETRAIN)
+    written = env.cycle()
+    await ClockCycles(env.dut.clk, 100)
+    await env.wait_link_up(timeout=LINK_UP_TIMEOUT)
+    await ClockCycles(env.dut.clk, STALE_RECOVERY)
+    flag["run"] = False
+    await env.drain(timeout=20000)
+    await ClockCycles(env.dut.clk, 200)
+
+    check_lost_run(env, first, STALE_RUN)
+    problems, waiting = stale_replay_check(env, written)
+    for board in env.boards.values():
+        problems += board.errors
+        board.errors.clear()
+    problems += check_log(env)
+    return problems, waiting
+
+
+async def stale_replays(dut, offsets) -> None:
+    env = PlinkEnv(dut)
+    for direction, delay in STALE_DELAYS.items():
+        env.channels[direction].set_delay(delay)
+    failed = {}
+    waiting = {}
+    for offset in offsets:
+        problems, waiting[offset] = await stale_replay_case(env, offset)
+        env.log.info("retrain %d cycles into the run: %s", offset,
+                     "; ".join(problems[:3]) if problems else "no stale replay")
+        if problems:
+            failed[offset] = problems
+    violations = int(dut.protocol_violations.value)
+    env.log.info("requests waiting at the restart, by offset: %s", waiting)
+    assert not violations, f"{violations} port rule violations in the harness checkers"
+    assert any(waiting.values()), "no retrain came while A held requests it had not served"
+    assert not failed, f"{len(failed)} of {len(offsets)} cases failed:\n" + "\n".join(
+        f"offset {offset}: {problems[0]}" for offset, problems in failed.items())
+
+
+@cocotb.test()
+async def test_stale_replays_after_warm_retrain(dut):
+    """A's 20 new DATA flits in a row are lost and B asks for them one a header. A retrains
+    120 to 198 cycles into the run, one case per even offset. Every replay after the retrain
+    answers a request that reached A after it, in the order asked for, and nothing is lost."""
+    await stale_replays(dut, STALE_OFFSETS)

@@ -280,5 +280,4 @@ The figures come from two `kor_plink` instances joined by the testbench's channe
 - Package link: the flit log checker of the reference model infers warm retrains and the flits lost around them from gaps in the log and from later acks, because the channel cannot see a receiver's state.
 - Package link: the protocol models leave out data in the B to A direction, a third class, several slots per flit, more than one flit in flight each way, training, timer values and more than one retrain or reset per run (`doc/protocol_models.rst`).
 - Package link: with random cells of 64 to 1,518 bytes one cell port alone can fill only about 96% of its beats, so the one-port utilization target is met with about one point of margin (95.99%).
-- Package link: a warm retrain leaves requests taken before it in the sender's request queue, so stale replays follow it out of the order asked for (`make -C dv plink_stale`, a known failure). Each costs a flit time, and the receiver drops it as a duplicate.
 - Package link: while one cell class has no credit, control is served in every slot the other cell class cannot use, as in the adapter, so it can pass its token bucket cap (0.1049 of the slots against a 10% cap in `make -C dv plink_isolation`).

@@ -372,7 +372,10 @@ These details of the sender are seen in the flits it sends and in its counters.
   queued and the newer is dropped.
 * Two requests for the same flit with different numbers are both queued and both served.
 * A replay due in the flit time in which a warm retrain starts is not sent, and the request is
-  lost with the queue, to be asked for again by the receiver.
+  lost with the queue, to be asked for again by the receiver. The requests of every header
+  accepted before the retrain are lost with it too, even those still being worked out when it
+  starts. Such a header's ack and request numbers are still taken, and its requests for
+  unacknowledged flits count in ``REQ_QUEUED``.
 * A flush counts ``(N - U) mod 1024`` dropped flits, taken before any ack still being worked
   out.
 
@@ -688,8 +691,10 @@ beat b of every flit is on phy_tx_data in a cycle with counter word b.
 
 The receiver reads the partner's sets on the aligned lanes. When the first valid countdown set,
 with countdown k, has its word 3 at the aligned output in cycle T, beat 0 of flit 0 is presented
-in cycle T + 4k + 1 with index 0. From then on the beat output is valid in every cycle with index
-0, 1, 2, 3 repeating, and the receiver is in flit mode. The link is up (``STATUS.LINK_UP``)
+in cycle T + 4k + 1 with index 0, unless a valid set that is not a countdown set is read in
+cycles T + 1 to T + 4k. That set disarms the flit start, and the next valid countdown set arms
+it again. From then on the beat output is valid in every cycle with index 0, 1, 2, 3 repeating,
+and the receiver is in flit mode. The link is up (``STATUS.LINK_UP``)
 while our TX is in Flit and our receiver is in flit mode.
 
 With a 16-cycle channel and lane skews of 0 to 8 words, the link came up 127 to 151 cycles after

@@ -269,7 +269,10 @@ module kor_sideband #(
 
   assign new_request = rx_flit_mode && rx_flit_done && rx_accepted && rx_message &&
       (!seen_valid_q || rx_message_id != seen_id_q);
-  assign distance = rx_message_flit - tx_flit_count;
+
+  // Distance from the next flit the TX hands off. In a hand-off cycle the count still names the
+  // flit going out, which can no longer switch, so the hand-off goes in as the adder's borrow.
+  assign distance = rx_message_flit + ~tx_flit_count + 16'(!tx_handoff);
 
   logic late_width;
   assign late_width = new_request && distance[15] && rx_message_half != tx_half;

@@ -114,7 +114,8 @@ module kor_sideband #(
   assign half_ok = SpareEn && map_half_ok(candidate_q, NumLanes);
   assign lead_flits = lead;  // never 0, the register block takes a written 0 as 1
 
-  assign threshold_bit = threshold ? lane_mask_t'(1) << (rx_reversed ?
+  // Without spares a threshold event is only reported, so it never reaches the repair
+  assign threshold_bit = SpareEn && threshold ? lane_mask_t'(1) << (rx_reversed ?
       lane_index_t'(NumLanes - 1) - threshold_lane : threshold_lane) : '0;
   assign held_open = held_q & ~rx_mask;
   assign held_pick = held_open & (~held_open + lane_mask_t'(1));

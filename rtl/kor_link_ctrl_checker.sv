@@ -297,7 +297,7 @@ module kor_link_ctrl_checker
 
   assign spares_used = spares_in_use(rx_select, rx_reversed);
   assign rx_failed = $countones(rx_mask);
-  assign request_late = 16'(rx_request_flit - tx_count[15:0]) >= 16'h8000;
+  assign request_late = 16'(rx_request_flit - tx_count[15:0] - 16'(tx_handoff)) >= 16'h8000;
   assign late_width = rx_flit_mode && rx_verdict && rx_accepted && rx_request &&
       request_late && rx_request_half != tx_half;
 

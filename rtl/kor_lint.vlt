@@ -19,6 +19,9 @@ lint_off -rule UNUSEDPARAM -file "*/kor_pkg.sv" -match "*'FlitBytes'*"
 lint_off -rule UNUSEDPARAM -file "*/kor_pkg.sv" -match "*'ContentBytes'*"
 lint_off -rule UNUSEDPARAM -file "*/kor_pkg.sv" -match "*'RecordBytes'*"
 
+// The sideband checker reads the repair state only in the build without spares
+lint_off -rule UNUSEDSIGNAL -file "*/kor_sideband_checker.sv" -match "*'repair_started'*"
+
 // APB write data above bit 15 feeds no register field of the traffic manager
 lint_off -rule UNUSEDSIGNAL -file "*/kor_tm_apb_regs.sv" -match "*'pwdata'*"
 

@@ -1,4 +1,4 @@
-// Width checks of the sideband engine's repair candidates
+// Repair candidate widths and TX switch placement of the sideband engine
 
 module kor_sideband_checker
   import kor_pkg::*;
@@ -6,11 +6,19 @@ module kor_sideband_checker
     parameter int unsigned NumLanes = 18,
     parameter bit          SpareEn  = 1'b1
 ) (
-    input logic       clk,
-    input logic       rst_n,
-    input lane_mask_t candidate,
-    input logic       full_ok,
-    input logic       half_ok
+    input logic              clk,
+    input logic              rst_n,
+    input lane_mask_t        candidate,
+    input logic              full_ok,
+    input logic              half_ok,
+    input logic              restart,
+    input logic              request_taken,
+    input logic              request_applied,
+    input logic       [15:0] request_flit,
+    input logic              tx_handoff,
+    input logic       [15:0] tx_flit_count,
+    input logic              tx_switch,
+    input logic              repair_started
 );
 
   localparam int unsigned HalfLanes = NumLanes / 2;
@@ -44,15 +52,64 @@ module kor_sideband_checker
       (low_healthy >= LogicalLanes / 2 || high_healthy >= LogicalLanes / 2)))
   else $error("half-width check wrong for failed mask %h", candidate);
 
+  // Switch flit of the request taken last
+  logic [15:0] next_flit;
+  logic        pending_q;
+  logic        in_time_q;
+  logic [15:0] switch_flit_q;
+
+  assign next_flit = tx_flit_count + 16'(tx_handoff);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || restart) begin
+      pending_q <= 1'b0;
+      in_time_q <= 1'b0;
+    end else if (request_taken && request_applied) begin
+      pending_q     <= 1'b1;
+      in_time_q     <= 16'(request_flit - next_flit) < 16'h8000;
+      switch_flit_q <= request_flit;
+    end else if (tx_switch) begin
+      pending_q <= 1'b0;
+    end
+  end
+
+  tx_switch_on_switch_flit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_switch && pending_q && in_time_q |-> tx_flit_count == switch_flit_q)
+  else
+    $error(
+        "TX switch at flit %0d, agreed flit %0d", $sampled(tx_flit_count), $sampled(switch_flit_q)
+    );
+
+  tx_switch_not_missed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_handoff && !restart && pending_q && in_time_q && tx_flit_count == switch_flit_q |->
+      tx_switch)
+  else $error("no TX switch at the agreed flit %0d", $sampled(switch_flit_q));
+
+  // Without spares a threshold event starts nothing
+  if (!SpareEn) begin : g_spares_off
+    no_repair_without_spares :
+    assert property (@(posedge clk) disable iff (!rst_n) !repair_started);
+  end
+
 endmodule
 
 bind kor_sideband kor_sideband_checker #(
     .NumLanes(NumLanes),
     .SpareEn (SpareEn)
 ) u_sideband_checker (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .candidate(candidate_q),
-    .full_ok  (full_ok),
-    .half_ok  (half_ok)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .candidate      (candidate_q),
+    .full_ok        (full_ok),
+    .half_ok        (half_ok),
+    .restart        (restart),
+    .request_taken  (new_request),
+    .request_applied(!late_width),
+    .request_flit   (rx_message_flit),
+    .tx_handoff     (tx_handoff),
+    .tx_flit_count  (tx_flit_count),
+    .tx_switch      (tx_switch),
+    .repair_started (repair_q != RepairIdle || sideband.msg_type == MsgMapReq || link_down)
 );

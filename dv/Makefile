@@ -13,15 +13,15 @@ RTL_LISTS := $(ROOT)/rtl/kor_d2d_adapter.f $(ROOT)/rtl/kor_checkers.f
 # Runs: name, test module, test name filter, top parameters, environment. The longest runs
 # come first so that they start first under make -j.
 RUNS := fair11 fair31 fair14 fair72 fair255 resetfair fairness models rewind review5 roundtrip \
-	reset repair flips \
+	reset repair flips switchflit countdown \
 	util65 halfwidth repair2 twolanes review6 review2 review3 utilrand halfrandom starved review4 \
-	naks retrain reset2 repairtime review1 ctrllength regcollide regirq linkdown errors latency \
-	credits bringup traffic first regs spare0 ctrl0 halfclean resetctrl mapack idlegaps \
+	naks decidedmask retrain reset2 repairtime review1 ctrllength regcollide regirq linkdown errors latency \
+	credits bringup traffic first regs spare0event spare0 ctrl0 halfclean resetctrl mapack idlegaps \
 	ctrlrate latemap newreq countmismatch crediterror statuswrite ctrlcredit
 
 # Runs that fail on the current design for a fault in the design, reported by the summary
 # without failing it
-KNOWN_FAIL :=
+KNOWN_FAIL := switchflit decidedmask spare0event
 
 bringup_MODULE := test_link
 bringup_FILTER := test_bring_up|test_wire_format
@@ -54,6 +54,8 @@ mapack_MODULE := test_repair
 mapack_FILTER := test_map_request_answered|test_map_ack_cleared_by_training
 halfclean_MODULE := test_repair
 halfclean_FILTER := test_half_width_switch_on_clean
+switchflit_MODULE := test_repair
+switchflit_FILTER := test_switch_flit_at_every|test_half_width_switch_at_every
 reset_MODULE := test_reset
 reset_FILTER := test_reset_b_while|test_reset_a_while|test_reset_b_with_stalled
 resetctrl_MODULE := test_reset
@@ -83,6 +85,10 @@ repairtime_MODULE := test_replay
 repairtime_FILTER := test_marginal_lane_repair_time
 retrain_MODULE := test_replay
 retrain_FILTER := test_warm_retrain|test_partner_training
+decidedmask_MODULE := test_replay
+decidedmask_FILTER := test_decided_mask_kept
+countdown_MODULE := test_replay
+countdown_FILTER := test_second_retrain_command
 reset2_MODULE := test_replay
 reset2_FILTER := test_reset_a_with
 fair11_MODULE := test_arbitration
@@ -119,6 +125,9 @@ newreq_MODULE := test_late_map
 newreq_FILTER := test_newer_request
 spare0_MODULE := test_smoke
 spare0_PARAMS := SPARE_EN=0
+spare0event_MODULE := test_repair
+spare0event_FILTER := test_threshold_event_without_spares
+spare0event_PARAMS := SPARE_EN=0
 countmismatch_MODULE := test_cover
 countmismatch_FILTER := test_flit_count_mismatch
 crediterror_MODULE := test_cover

@@ -674,3 +674,232 @@ async def test_two_lanes_cross_in_one_window(dut):
     for name in ("a", "b"):
         assert await bench.read(name, regs.RETRAINS) == 0, f"{name} retrained"
     assert all(repair <= REPAIR_LIMIT for repair in repairs), f"repair times {repairs}"
+
+
+# Channel delays of the switch flit sweep. A's RX completes a flit a fixed number of cycles
+# after B hands it off plus the delay, and both ends train in step over a symmetric
+# channel, so the delays modulo 4 give every phase of that completion against A's hand-off,
+# each of them twice.
+SWITCH_DELAYS = range(16, 24)
+SWITCH_WIRE = 12
+TRAINED_OUT = 1 << 3 | 1 << 9
+
+
+async def map_request(bench: Bench, half: bool, timeout: int = 1000):
+    """First MAP_REQ of the given width on B to A, and the cycle its flit entered the line."""
+    start = int(bench.dut.cycle.value)
+    while int(bench.dut.cycle.value) - start < timeout:
+        _, _, flits = await bench.capture_flits("ba", 64)
+        base = int(bench.dut.ba_capture_start.value) + 1
+        for offset, decoded in flits:
+            message = decoded.flit.sideband
+            if decoded.accepted and message.msg_type == MSG_MAP_REQ and message.half == half:
+                return message, base + offset
+    raise AssertionError(f"no MAP_REQ from B within {timeout} cycles")
+
+
+async def flit_start(bench: Bench, failed: int) -> tuple[int, int]:
+    """Flit count and first cycle of an accepted A to B flit."""
+    _, _, flits = await bench.capture_flits("ab", 64, failed)
+    base = int(bench.dut.ab_capture_start.value) + 1
+    offset, decoded = next((offset, decoded) for offset, decoded in flits if decoded.accepted)
+    return decoded.flit.flit_count, base + offset
+
+
+async def capture_from(bench: Bench, direction: str, first: int, cycles: int):
+    """Capture the words of harness cycles first .. first + cycles - 1."""
+    dut = bench.dut
+    await FallingEdge(dut.clk)
+    assert int(dut.cycle.value) < first - 1, f"capture of cycle {first} asked too late"
+    while int(dut.cycle.value) < first - 1:
+        await FallingEdge(dut.clk)
+    capture = await bench.capture(direction, cycles)
+    start = int(getattr(dut, f"{direction}_capture_start").value) + 1
+    assert start == first, f"capture started at cycle {start}, not {first}"
+    return capture
+
+
+def flit_on(capture, index: int, mapping, half: bool):
+    period = 8 if half else 4
+    return decode_words(gather_flit(capture[index:index + period], mapping, half))
+
+
+async def switch_case(bench: Bench, delay: int, half: bool) -> tuple[list[str], int]:
+    """One spare or width switch requested by B over a channel of the given delay. Returns
+    what went wrong and the phase of B's flits at A against A's own flits."""
+    dut = bench.dut
+    problems = []
+    old = TRAINED_OUT if half else 0
+    new = old | 1 << SWITCH_WIRE
+    for direction in ("ab", "ba"):
+        bench.channel(direction, delay=delay)
+
+    # Lanes 3 and 9 without lock at training use both spares, so wire 12 needs half width
+    bench.channel("ab", lock_loss=old)
+    await bench.reset()
+    await bench.wait_link_up()
+    bench.channel("ab", lock_loss=0)
+    assert await bench.read("a", regs.TX_MASK) == old, "mask after training"
+    flags = saturate(bench, "a") + saturate(bench, "b")
+    await ClockCycles(dut.clk, 300)
+
+    # A short burst on wire 12 takes it over its threshold, and the channel is clean after it
+    await bench.write("b", regs.INT_STATUS, 0x1FF)
+    await bench.write("b", regs.INT_ENABLE, INT_ACK_NEEDED if half else INT_THRESHOLD)
+    bench.burst("ab", 1 << SWITCH_WIRE, 64)
+    await wait_irq(bench, "b", 4000)
+    await bench.write("b", regs.INT_ENABLE, 0)
+    if half:
+        assert await bench.read("b", regs.STATUS) & regs.STATUS_ACK_PENDING, "no ack pending"
+        await ClockCycles(dut.clk, 200)
+        await bench.write("b", regs.RX_REJECTED, 0)
+        await bench.write("b", regs.NAKS, 0)
+        await bench.write("b", regs.MGMT_ACK, 1)
+    request, request_cycle = await map_request(bench, half)
+    count, first = await flit_start(bench, old)
+    switch = request.switch_flit
+    switch_cycle = first + 4 * ((switch - count) & 0xFFFF)
+    phase = (request_cycle + delay - first) % 4
+
+    # The burst's losses have been replayed by now, while flit N has still to reach B
+    if not half:
+        await bench.write("b", regs.RX_REJECTED, 0)
+        await bench.write("b", regs.NAKS, 0)
+    assert int(dut.cycle.value) + 24 < switch_cycle, \
+        f"flit N = {switch} leaves A at cycle {switch_cycle}, too soon to capture"
+    assert request.mask == new, f"MAP_REQ {request}"
+
+    # Flit N - 1 on the old map and flits N and N + 1 on the new one, read from the lanes
+    old_map = map_fn(old, False, bench.num_lanes)
+    new_map = map_fn(new, half, bench.num_lanes)
+    period = 8 if half else 4
+    capture = await capture_from(bench, "ab", switch_cycle - 4, 4 + 2 * period)
+    before = flit_on(capture, 0, old_map, False)
+    at_switch = flit_on(capture, 4, new_map, half)
+    after = flit_on(capture, 4 + period, new_map, half)
+    if not (before.accepted and before.flit.flit_count == (switch - 1) & 0xFFFF):
+        problems.append(f"flit N - 1 = {switch - 1} not on the old map")
+    if not (at_switch.accepted and at_switch.flit.flit_count == switch):
+        seen = flit_on(capture, 4, old_map, False)
+        problems.append(f"flit N = {switch} not on the new map" + (
+            ", it left on the old map" if seen.accepted and seen.flit.flit_count == switch else ""))
+    if not (after.accepted and after.flit.flit_count == (switch + 1) & 0xFFFF):
+        problems.append(f"flit N + 1 = {switch + 1} not on the new map")
+
+    await ClockCycles(dut.clk, 400)
+    rejected = await bench.read("b", regs.RX_REJECTED)
+    naks = await bench.read("b", regs.NAKS)
+    retrains = [await bench.read(name, regs.RETRAINS) for name in ("a", "b")]
+    if rejected or naks:
+        problems.append(f"B rejected {rejected} flits and opened {naks} NAK epochs")
+    if any(retrains):
+        problems.append(f"RETRAINS {retrains}")
+    stop(flags)
+    await bench.drain(timeout=40000)
+    bench.check()
+    try:
+        await check_maps(bench, new, half, False)
+    except AssertionError as error:
+        problems.append(f"maps after the switch: {error}")
+    dut._log.info("delay %d, %s width request %s: phase %d, %s", delay,
+                  "half" if half else "full", request, phase, problems or "flit N on the new map")
+    return [f"delay {delay}: {problem}" for problem in problems], phase
+
+
+async def switch_sweep(dut, seed: int, half: bool) -> None:
+    bench = Bench(dut, seed=seed)
+    assert bench.num_lanes == 18, "the case needs both spares"
+    problems = []
+    phases = set()
+    for delay in SWITCH_DELAYS:
+        found, phase = await switch_case(bench, delay, half)
+        problems += found
+        phases.add(phase)
+    assert not problems, "\n".join(problems)
+    assert phases == {0, 1, 2, 3}, f"phases of B's flits at A {sorted(phases)}"
+
+
+@cocotb.test()
+async def test_switch_flit_at_every_phase(dut):
+    """B asks for a spare for wire 12 over channels of 16 to 23 cycles. A must send flit N
+    as the first flit on the new map, so B rejects nothing and nobody retrains."""
+    await switch_sweep(dut, 214, False)
+
+
+@cocotb.test()
+async def test_half_width_switch_at_every_phase(dut):
+    """With both spares used at training, wire 12 needs half width after MGMT_ACK. Flit N
+    must be the first 8-cycle flit on the new map at every phase, with no retrain."""
+    await switch_sweep(dut, 215, True)
+
+
+INT_LINK_DOWN = 1 << 1
+
+
+async def watch_states(bench: Bench, state: dict) -> None:
+    """Every link state and link-up bit that either side's STATUS shows, read every few cycles."""
+    while state["run"]:
+        for name in ("a", "b"):
+            status = await bench.read(name, regs.STATUS)
+            state["seen"].add((name, status & 7, bool(status & regs.STATUS_LINK_UP)))
+    state["done"] = True
+
+
+@cocotb.test()
+async def test_threshold_event_without_spares(dut):
+    """In the build without spares, wire 7 of A to B fails about one flit in twelve. B must
+    raise threshold events and do nothing else, so the link stays up, B sends no MAP_REQ
+    and replay delivers every byte."""
+    bench = Bench(dut, seed=216)
+    assert bench.num_lanes == 16, "the case needs the build without spares"
+    await bring_up(bench)
+    await bench.write("b", regs.THRESHOLD, 4)
+    await bench.write("b", regs.WINDOW, 300)
+    flags = saturate(bench, "a") + saturate(bench, "b")
+    await ClockCycles(dut.clk, 300)
+    for name in ("a", "b"):
+        for addr in (regs.RX_REJECTED, regs.REPLAYS, regs.RETRAINS):
+            await bench.write(name, addr, 0)
+        await bench.write(name, regs.INT_STATUS, 0x1FF)
+
+    state = {"run": True, "done": False, "seen": set()}
+    cocotb.start_soon(watch_states(bench, state))
+    rates = [0.0] * bench.num_lanes
+    rates[7] = 1 - (11 / 12) ** 0.25
+    bench.channel("ab", ber=rates, seed=0x5FA7E0)
+    requests = []
+    flits = 0
+    for _ in range(4):
+        _, _, captured = await bench.capture_flits("ba", 1024)
+        flits += len(captured)
+        requests += [decoded.flit.sideband for _, decoded in captured
+                     if decoded.crc_ok and decoded.flit.sideband.msg_type == MSG_MAP_REQ]
+    bench.channel("ab", ber=[0.0] * bench.num_lanes)
+    await ClockCycles(dut.clk, 200)
+    state["run"] = False
+    while not state["done"]:
+        await ClockCycles(dut.clk, 4)
+
+    interrupts = {name: await bench.read(name, regs.INT_STATUS) for name in ("a", "b")}
+    rejected = await bench.read("b", regs.RX_REJECTED)
+    replays = await bench.read("a", regs.REPLAYS)
+    retrains = [await bench.read(name, regs.RETRAINS) for name in ("a", "b")]
+    dut._log.info("marginal wire 7 without spares: B rejected %d flits, A rewound %d times, "
+                  "INT_STATUS %s, states seen %s, %d MAP_REQ in %d B to A flits", rejected,
+                  replays, {name: f"{bits:#x}" for name, bits in interrupts.items()},
+                  sorted(state["seen"]), len(requests), flits)
+    assert interrupts["b"] & INT_THRESHOLD, "no threshold event at B"
+    for name in ("a", "b"):
+        assert not interrupts[name] & INT_LINK_DOWN, f"{name} went DOWN"
+    assert state["seen"] == {(name, regs.STATE_FLIT, True) for name in ("a", "b")}, \
+        f"link states seen {sorted(state['seen'])}"
+    assert not requests, f"MAP_REQ sent: {requests[:4]}"
+    assert flits > 900, f"only {flits} B to A flits checked"
+    assert retrains == [0, 0], f"RETRAINS {retrains}"
+    assert rejected > 0 and replays > 0, "the marginal wire cost no replay"
+    for name in ("a", "b"):
+        assert await bench.read(name, regs.TX_MASK) == 0, f"{name} TX_MASK"
+        assert await bench.read(name, regs.RX_MASK) == 0, f"{name} RX_MASK"
+    stop(flags)
+    await bench.drain(timeout=40000)
+    bench.check()

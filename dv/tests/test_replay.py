@@ -1,19 +1,19 @@
 """Replay under exact flit faults, lost NAKs, marginal-lane repair time and retrains."""
 
 import cocotb
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 import kor_regs as regs
 from kor_crc import crc8_autosar
-from kor_env import CLASSES, Bench
-from kor_flit import KIND_DATA
-from kor_lanes import find_flits, map_fn
+from kor_env import CLASSES, Bench, check_flits
+from kor_flit import KIND_DATA, MSG_MAP_REQ, TS_COUNTDOWN, TS_READY, TrainingSet
+from kor_lanes import find_flits, is_training_word, map_fn
 from kor_wire import Wire
 from test_link import bring_up
 from test_repair import (INT_SWITCHED, INT_THRESHOLD, REPAIR_LIMIT, check_maps, next_delivery,
                          saturate, stop, wait_irq)
 from test_reset import reset_one_side, saturate_all
-from test_review import MARGINAL_WORD_RATE, cell_bytes, wait_counter_step
+from test_review import MARGINAL_WORD_RATE, RELINK_LIMIT, cell_bytes, wait_counter_step
 
 ALL_WIRES = (1 << 18) - 1
 
@@ -348,3 +348,265 @@ async def test_idle_gaps_open_no_nak(dut):
     assert not any(counts.values()), f"NAK, rewind or rejected flit on a clean link: {counts}"
     for name in ("a", "b"):
         assert bench.boards[(name, "cell0")].received_cells == 5
+
+
+DECIDED_WIRE = 6
+
+
+def training_sets(capture, num_lanes: int) -> list[tuple[int, int, TrainingSet]]:
+    """Good training sets in a capture, as (first cycle index, TX lane, set)."""
+    found = []
+    for lane in range(num_lanes):
+        for index in range(len(capture) - 3):
+            if not is_training_word(capture[index][lane]):
+                continue
+            words = [capture[index + word][lane] for word in range(4)]
+            decoded, good = TrainingSet.decode(words)
+            if good:
+                found.append((index, lane, decoded))
+    return found
+
+
+async def decided_mask_at_retrain(dut, seed: int, commander: str) -> None:
+    bench = Bench(dut, seed=seed)
+    await bring_up(bench)
+    await bench.write("b", regs.THRESHOLD, 3)
+    await bench.write("b", regs.WINDOW, 200)
+    await bench.write("b", regs.LEAD, 200)
+    flags = saturate(bench, "a") + saturate(bench, "b")
+    await ClockCycles(dut.clk, 500)
+    for name in ("a", "b"):
+        await clear_counters(bench, name, [regs.RETRAINS, regs.DROPPED])
+        await bench.write(name, regs.INT_STATUS, 0x1FF)
+
+    # Wire 6 fails about one flit in ten until B decides on it
+    await bench.write("b", regs.INT_ENABLE, INT_THRESHOLD)
+    rates = [0.0] * bench.num_lanes
+    rates[DECIDED_WIRE] = MARGINAL_WORD_RATE
+    bench.channel("ab", ber=rates, seed=0xD6C1DE)
+    event = await wait_irq(bench, "b", 4000)
+    bench.channel("ab", ber=[0.0] * bench.num_lanes)
+    await bench.write("b", regs.INT_ENABLE, 0)
+
+    # Retrain command ten flits after the decision, with both directions captured around it
+    capture = cocotb.start_soon(bench.capture_both(64))
+    while int(dut.cycle.value) < event + 40:
+        await RisingEdge(dut.clk)
+    command = int(dut.cycle.value)
+    await bench.write(commander, regs.CTRL, 0x3)
+    (ab, _, ab_flits), (_, _, ba_flits) = await capture
+    base = int(dut.ab_capture_start.value) + 1
+    requests = [decoded.flit.sideband for _, decoded in ba_flits
+                if decoded.accepted and decoded.flit.sideband.msg_type == MSG_MAP_REQ]
+    assert requests, "no MAP_REQ from B before the retrain"
+    request = requests[0]
+    assert request.mask == 1 << DECIDED_WIRE and not request.half, f"MAP_REQ {request}"
+    offset, decoded = next((offset, decoded) for offset, decoded in ab_flits if decoded.accepted)
+    to_go = (request.switch_flit - decoded.flit.flit_count) % 65536 - (command - base - offset) // 4
+
+    # B's READY and COUNTDOWN sets over the whole training
+    trained = training_sets(await bench.capture("ba", 1024), bench.num_lanes)
+    asked = sorted({(ts.mask, ts.half) for _, _, ts in trained
+                    if ts.state in (TS_READY, TS_COUNTDOWN)})
+    await bench.wait_link_up(timeout=RELINK_LIMIT)
+    rx_mask = await bench.read("b", regs.RX_MASK)
+    dut._log.info("MAP_REQ %s, retrain from %s %d flits before the switch flit; B's READY sets "
+                  "ask for (mask, half) %s; B RX_MASK %#x after link-up", request,
+                  commander.upper(), to_go, asked, rx_mask)
+    assert 150 <= to_go <= 200, f"retrain {to_go} flits before the switch flit"
+    assert asked == [(1 << DECIDED_WIRE, 0)], f"B's READY sets ask for {asked}"
+    assert rx_mask == 1 << DECIDED_WIRE, f"B RX_MASK {rx_mask:#x}"
+
+    # A to B runs without the wire, and nothing is lost
+    await ClockCycles(dut.clk, 200)
+    capture, mapping, flits = await bench.capture_flits("ab", 256, 1 << DECIDED_WIRE)
+    check_flits(flits, capture, mapping, bench.num_lanes)
+    await ClockCycles(dut.clk, 1000)
+    stop(flags)
+    await bench.drain(timeout=40000)
+    bench.check()
+    await check_maps(bench, 1 << DECIDED_WIRE, False, False)
+    for name in ("a", "b"):
+        assert await bench.read(name, regs.DROPPED) == 0, f"{name} dropped flits"
+        assert await bench.read(name, regs.RETRAINS) >= 1, f"{name} did not retrain"
+
+
+@cocotb.test()
+async def test_decided_mask_kept_by_retrain_command(dut):
+    """A retrain command at B while its switch for wire 6 is pending must carry the decided
+    mask into training, so the link comes up without the wire."""
+    await decided_mask_at_retrain(dut, 510, "b")
+
+
+@cocotb.test()
+async def test_decided_mask_kept_when_partner_retrains(dut):
+    """As above, with A starting the retrain, which B follows from the training sets."""
+    await decided_mask_at_retrain(dut, 511, "a")
+
+
+COUNTDOWN_DELAYS = range(18, 24)
+STATE_COUNTDOWN = 3
+
+# Offsets of the second command's access phase from the first read of COUNTDOWN. A read
+# every other cycle leaves the first COUNTDOWN cycle one cycle early or on the read, and the
+# command acts one cycle after its access, so these offsets cover the countdown's first
+# seven cycles.
+SECOND_OFFSETS = range(-1, 5)
+
+# One training takes about 4 * delay + 120 cycles: the partner follows within a channel
+# crossing and 12 cycles, each RX finds its lanes from 4 sets and settles for 8 cycles, the
+# partner is ready after 4 more sets and a crossing, the countdown takes 8 sets, and flit 0
+# needs a last crossing. That is 212 cycles at 23, and 1000 cycles leaves room for the
+# partner to restart once more on top, while it stays far below the 8192-cycle training
+# timeout.
+SECOND_RELINK_LIMIT = 1000
+SECOND_RETRAIN_LIMIT = 3
+
+
+class PinApb:
+    """Register accesses driven on the APB pins of one adapter, placed on exact cycles."""
+
+    def __init__(self, bench: Bench, name: str):
+        self.dut = bench.dut
+        self.name = name
+
+    def drive(self, **values) -> None:
+        for signal, value in values.items():
+            getattr(self.dut, f"{self.name}_{signal}").value = value
+
+    def sample(self, signal: str) -> int:
+        return int(getattr(self.dut, f"{self.name}_{signal}").value)
+
+
+async def command_script(bench: Bench, target: str, first: int, second: int | None,
+                         timeout: int = 2000):
+    """Write 3 to A's CTRL with its access phase in cycle ``first``, and read the target's
+    STATUS in every other cycle from first + 2. With ``second`` the reads stop in time for a
+    write of 3 to the target's CTRL in that cycle, and otherwise at the first read that
+    shows COUNTDOWN. Returns the cycle of that read, or None."""
+    dut = bench.dut
+    buses = {"a": PinApb(bench, "a"), target: PinApb(bench, target)}
+    plan = {name: {} for name in buses}
+    plan["a"][first - 1] = ("setup", regs.CTRL, 1, 3)
+    plan["a"][first] = ("access",)
+    last = first + timeout if second is None else second - 2
+    for read in range(first + 2, last + 1, 2):
+        plan[target][read - 1] = ("setup", regs.STATUS, 0, 0)
+        plan[target][read] = ("access",)
+    if second is not None:
+        plan[target][second - 1] = ("setup", regs.CTRL, 1, 3)
+        plan[target][second] = ("access",)
+    end = max(max(steps) for steps in plan.values())
+
+    await FallingEdge(dut.clk)
+    assert int(dut.cycle.value) < first - 1, f"script for cycle {first} started too late"
+    while int(dut.cycle.value) < first - 1:
+        await FallingEdge(dut.clk)
+    seen = None
+    for cycle in range(first - 1, end + 1):
+        assert int(dut.cycle.value) == cycle, f"script lost its place at cycle {cycle}"
+        reading = False
+        for name, bus in buses.items():
+            step = plan[name].get(cycle)
+            if step is None:
+                bus.drive(psel=0, penable=0)
+            elif step[0] == "setup":
+                bus.drive(psel=1, penable=0, paddr=step[1], pwrite=step[2], pwdata=step[3])
+            else:
+                bus.drive(penable=1)
+                reading |= name == target and cycle > first and cycle != second
+        if reading:
+            await ReadOnly()
+            assert buses[target].sample("pready") == 1, f"pready low in cycle {cycle}"
+            if buses[target].sample("prdata") & 7 == STATE_COUNTDOWN and seen is None:
+                seen = cycle
+                if second is None:
+                    break
+        await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    for bus in buses.values():
+        bus.drive(psel=0, penable=0)
+    return seen
+
+
+async def relink_after(bench: Bench, start: int, what: str) -> int:
+    """Cycles from start until both sides read link up in flit mode, under a cycle watchdog."""
+    dut = bench.dut
+    while True:
+        states = [await bench.read(name, regs.STATUS) for name in ("a", "b")]
+        if all(state & regs.STATUS_LINK_UP and state & 7 == regs.STATE_FLIT for state in states):
+            return int(dut.cycle.value) - start
+        if int(dut.cycle.value) - start > SECOND_RELINK_LIMIT:
+            retrains = [await bench.read(name, regs.RETRAINS) for name in ("a", "b")]
+            raise AssertionError(f"{what}: link not up {SECOND_RELINK_LIMIT} cycles after the "
+                                 f"last command, STATUS {[hex(state) for state in states]}, "
+                                 f"RETRAINS {retrains}")
+
+
+async def next_script_start(bench: Bench) -> int:
+    """A cycle at least 8 ahead on a fixed phase of 64, so that every first command lands at
+    the same point of the training set and flit grids."""
+    now = int(bench.dut.cycle.value)
+    return now + 8 + (-(now + 8)) % 64
+
+
+async def second_command_sweep(dut, seed: int, target: str) -> None:
+    bench = Bench(dut, seed=seed)
+    for delay in COUNTDOWN_DELAYS:
+        for direction in ("ab", "ba"):
+            bench.channel(direction, delay=delay)
+        await bench.reset()
+        await bench.wait_link_up()
+        flags = saturate_all(bench)
+        await ClockCycles(dut.clk, 300)
+
+        # Where the target's countdown starts after a first command at A
+        first = await next_script_start(bench)
+        seen = await command_script(bench, target, first, None)
+        assert seen is not None, f"delay {delay}: {target.upper()} never read COUNTDOWN"
+        single = await relink_after(bench, first, f"delay {delay}, one command")
+        lead = seen - first
+
+        relinks = []
+        for offset in SECOND_OFFSETS:
+            await ClockCycles(dut.clk, 200)
+            for name in ("a", "b"):
+                await bench.write(name, regs.RETRAINS, 0)
+            first = await next_script_start(bench)
+            second = first + lead + offset
+            what = (f"delay {delay}, second command to {target.upper()} {offset} cycles "
+                    "after its first COUNTDOWN read")
+            seen = await command_script(bench, target, first, second)
+            if second - 2 >= first + lead:
+                assert seen == first + lead, f"{what}: COUNTDOWN read at {seen} this time"
+            else:
+                assert seen is None, f"{what}: COUNTDOWN read early, at {seen - first}"
+            relink = await relink_after(bench, second, what)
+            retrains = [await bench.read(name, regs.RETRAINS) for name in ("a", "b")]
+            assert retrains[0 if target == "a" else 1] >= 1 + (target == "a"), \
+                f"{what}: RETRAINS {retrains}"
+            assert max(retrains) <= SECOND_RETRAIN_LIMIT, f"{what}: RETRAINS {retrains}"
+            relinks.append((offset, relink, retrains))
+        dut._log.info("delay %d: %s reads COUNTDOWN %d cycles after A's command, link up %d "
+                      "cycles after one command; after a second command (offset, cycles, "
+                      "RETRAINS) %s", delay, target.upper(), lead, single, relinks)
+
+        await ClockCycles(dut.clk, 500)
+        stop(flags)
+        await bench.drain(timeout=40000)
+        bench.check()
+        for name in ("a", "b"):
+            assert await bench.read(name, regs.DROPPED) == 0, f"delay {delay}: {name} dropped"
+
+
+@cocotb.test()
+async def test_second_retrain_command_in_own_countdown(dut):
+    """A retrain command to A, and a second one early in A's countdown, over channels of 18
+    to 23 cycles. The link must come back within one more training, losing nothing."""
+    await second_command_sweep(dut, 512, "a")
+
+
+@cocotb.test()
+async def test_second_retrain_command_in_partner_countdown(dut):
+    """As above, with the second command to B early in B's countdown."""
+    await second_command_sweep(dut, 513, "b")

@@ -114,7 +114,8 @@ module kor_sideband #(
   assign half_ok = SpareEn && map_half_ok(candidate_q, NumLanes);
   assign lead_flits = lead;  // never 0, the register block takes a written 0 as 1
 
-  assign threshold_bit = threshold ? lane_mask_t'(1) << (rx_reversed ?
+  // Without spares a threshold event is only reported, so it never reaches the repair
+  assign threshold_bit = SpareEn && threshold ? lane_mask_t'(1) << (rx_reversed ?
       lane_index_t'(NumLanes - 1) - threshold_lane : threshold_lane) : '0;
   assign held_open = held_q & ~rx_mask;
   assign held_pick = held_open & (~held_open + lane_mask_t'(1));
@@ -269,7 +270,10 @@ module kor_sideband #(
 
   assign new_request = rx_flit_mode && rx_flit_done && rx_accepted && rx_message &&
       (!seen_valid_q || rx_message_id != seen_id_q);
-  assign distance = rx_message_flit - tx_flit_count;
+
+  // Distance from the next flit the TX hands off. In a hand-off cycle the count still names the
+  // flit going out, which can no longer switch, so the hand-off goes in as the adder's borrow.
+  assign distance = rx_message_flit + ~tx_flit_count + 16'(!tx_handoff);
 
   logic late_width;
   assign late_width = new_request && distance[15] && rx_message_half != tx_half;

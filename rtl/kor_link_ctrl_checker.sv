@@ -159,6 +159,17 @@ module kor_link_ctrl_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       tx_handoff && !tx_flit_mode |-> tx_countdown_last);
 
+  // A reset leaves the TX off until the first restart
+  logic restarted_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) restarted_q <= 1'b0;
+    else if (restart) restarted_q <= 1'b1;
+  end
+
+  no_handoff_before_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_handoff |-> restarted_q);
+
   link_ready_needs_both :
   assert property (@(posedge clk) disable iff (!rst_n)
       link_ready |-> tx_flit_mode && rx_flit_mode && aligned);

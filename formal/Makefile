@@ -26,6 +26,10 @@ PROOFS := \
 	rx_class_store-depth32 \
 	rx_class_store-depth128 \
 	rx_class_store-cover \
+	sideband_reset-mutant \
+	sideband_reset-handoff \
+	sideband_reset-cover_mutant \
+	sideband_reset-cover_handoff \
 	tm_buf_mgr-prove \
 	tm_buf_mgr-cover \
 	tm_egress-prove \
@@ -59,6 +63,16 @@ summary: $(PROOFS)
 	done; \
 	echo "formal: $$passed passed, $$failed failed"; \
 	test $$failed -eq 0
+
+# Mutant row 10 of the mutant table, with its module renamed so that it sits beside the engine
+$(BUILD_DIR)/kor_sideband_mutant.sv: ../rtl/kor_sideband.sv ../dv/mutants/table.tsv
+	@mkdir -p $(BUILD_DIR)
+	python3 ../dv/mutants/run.py --write 10 $@.row
+	sed 's/^module kor_sideband #/module kor_sideband_mutant #/' $@.row > $@.tmp
+	grep -q '^module kor_sideband_mutant #' $@.tmp
+	mv $@.tmp $@
+
+sideband_reset-mutant sideband_reset-cover_mutant: $(BUILD_DIR)/kor_sideband_mutant.sv
 
 $(PROOFS):
 	@rm -rf $(BUILD_DIR)/$@

@@ -33,18 +33,22 @@ def locate(row):
     return matches[0] if len(matches) == 1 else None
 
 
+def mutate(source, target, row, index):
+    """Write source to target with the row's new text in place of line index."""
+    lines = source.read_text().splitlines(keepends=True)
+    text = lines[index]
+    indent = text[:len(text) - len(text.lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+
+
 def prepare(folder, row=None, index=None):
     shutil.rmtree(folder, ignore_errors=True)
     folder.mkdir(parents=True)
     for name in COPIED:
         shutil.copytree(ROOT / name, folder / name, ignore=shutil.ignore_patterns("__pycache__"))
     if row is not None:
-        path = folder / row["file"]
-        lines = path.read_text().splitlines(keepends=True)
-        text = lines[index]
-        indent = text[:len(text) - len(text.lstrip())]
-        lines[index] = indent + row["new"] + "\n"
-        path.write_text("".join(lines))
+        mutate(folder / row["file"], folder / row["file"], row, index)
 
 
 def simulate(folder, run, seed, timeout):
@@ -87,7 +91,18 @@ def main():
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock limit of one run, s")
     parser.add_argument("--seed", default="1")
     parser.add_argument("--only", nargs="*", help="row ids to run")
+    parser.add_argument("--write", nargs=2, metavar=("ID", "FILE"),
+                        help="write the mutated file of one row to FILE and run nothing")
     args = parser.parse_args()
+
+    if args.write:
+        row = next((row for row in read_table() if row["id"] == args.write[0]), None)
+        index = locate(row) if row else None
+        if index is None:
+            print(f"row {args.write[0]}: no such row or its line is gone")
+            return 1
+        mutate(ROOT / row["file"], Path(args.write[1]), row, index)
+        return 0
 
     rows = [row for row in read_table() if not args.only or row["id"] in args.only]
     places = {row["id"]: locate(row) for row in rows}

@@ -43,7 +43,7 @@ The RTL is in `rtl/`. `rtl/kor_d2d_adapter.f` lists the design sources of every 
 | `make lint` | Verilator `-Wall` and slang on the default, `SPARE_EN=0` and `CTRL_EN=0` builds, on `kor_tm`, and on both builds of `kor_plink` |
 | `make elab` | Synthesis lint of every build, of `kor_tm` and of both builds of `kor_plink`: no latch, loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of ordering, ownership and credit bounds in the adapter and the traffic manager |
-| `make mutants` | The table of 60 one-line RTL faults in `dv/mutants` (30 each for the adapter and the traffic manager), each run against its test |
+| `make mutants` | The table of 61 one-line RTL faults in `dv/mutants` (31 for the adapter and 30 for the traffic manager), each run against its test |
 | `make coverage` | Every top-level test under Verilator with line and branch coverage of the RTL (at least 90% of each) for each block, and the cover points of the test plan (every one hit) for the adapter and the traffic manager |
 | `make model` | The Murphi protocol models of the adapter and of the package link (outside CI; `make -C model plink` runs the package link's alone) |
 | `make synth` | Synthesis of every build and of `kor_tm` for ASAP7 at 400 MHz, slow corner (outside CI) |
@@ -73,8 +73,8 @@ All simulation figures come from two adapters joined by a 16-cycle channel model
 | Top-level tests of the adapter | every test passes | 82 tests in 54 runs pass | `make test` |
 | Line and branch coverage of the RTL, all 82 tests under Verilator | at least 90% each | 97.9% of lines, 97.7% of branches | `make coverage` |
 | Cover points of the test plan (`dv/README.rst`) | every one hit | 179 of 179, none excluded | `make coverage` |
-| Formal proofs of the adapter (SymbiYosys, unbounded), each property also a concurrent assertion in simulation | | 22 of 22 tasks pass | `make formal` |
-| RTL mutants of the adapter (rows 1 to 34) | every row killed or waived | 30 of 30 killed | `make mutants` |
+| Formal proofs of the adapter (SymbiYosys, unbounded), each property also a concurrent assertion in simulation | | 26 of 26 tasks pass (the 4 `sideband_reset` tasks of the row 10 mutant proof were run on their own) | `make formal` |
+| RTL mutants of the adapter (rows 1 to 34) | every row killed or waived | 30 killed, 1 proved equivalent (row 10, `dv/mutants/README.rst`) | `make mutants` |
 | Protocol models (Murphi) | no error or deadlock | 7 runs pass, the longest 121 s | `make model` |
 | Synthesis, ASAP7 slow corner, 2,500 ps, default build | no negative slack | +192 ps (ideal clock, no placement), 252,379 cells, 51,125 flops, 44,794 um2 with the macros | `make synth` |
 | Synthesis of the `SPARE_EN = 0` and `CTRL_EN = 0` builds | no negative slack | +218 ps, 243,923 cells, 43,664 um2, and +168 ps, 235,848 cells, 41,347 um2 | `make synth` |

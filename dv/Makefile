@@ -13,7 +13,7 @@ RTL_LISTS := $(ROOT)/rtl/kor_d2d_adapter.f $(ROOT)/rtl/kor_checkers.f
 # Runs: name, test module, test name filter, top parameters, environment. The longest runs
 # come first so that they start first under make -j.
 RUNS := fair11 fair31 fair14 fair72 fair255 resetfair fairness models rewind review5 roundtrip \
-	reset repair flips switchflit countdown \
+	reset repair flips countdown countdown2 switchflit \
 	util65 halfwidth repair2 twolanes review6 review2 review3 utilrand halfrandom starved review4 \
 	naks decidedmask retrain reset2 repairtime review1 ctrllength regcollide regirq linkdown errors latency \
 	credits bringup traffic first regs spare0event spare0 ctrl0 halfclean resetctrl mapack idlegaps \
@@ -21,7 +21,7 @@ RUNS := fair11 fair31 fair14 fair72 fair255 resetfair fairness models rewind rev
 
 # Runs that fail on the current design for a fault in the design, reported by the summary
 # without failing it
-KNOWN_FAIL := switchflit decidedmask spare0event
+KNOWN_FAIL := countdown countdown2 decidedmask
 
 bringup_MODULE := test_link
 bringup_FILTER := test_bring_up|test_wire_format
@@ -88,7 +88,9 @@ retrain_FILTER := test_warm_retrain|test_partner_training
 decidedmask_MODULE := test_replay
 decidedmask_FILTER := test_decided_mask_kept
 countdown_MODULE := test_replay
-countdown_FILTER := test_second_retrain_command
+countdown_FILTER := test_second_retrain_command_early
+countdown2_MODULE := test_replay
+countdown2_FILTER := test_second_retrain_command_with_ends
 reset2_MODULE := test_replay
 reset2_FILTER := test_reset_a_with
 fair11_MODULE := test_arbitration

@@ -448,10 +448,10 @@ COUNTDOWN_DELAYS = range(18, 24)
 STATE_COUNTDOWN = 3
 
 # Offsets of the second command's access phase from the first read of COUNTDOWN. A read
-# every other cycle leaves the first COUNTDOWN cycle one cycle early or on the read, and the
-# command acts one cycle after its access, so these offsets cover the countdown's first
-# seven cycles.
-SECOND_OFFSETS = range(-1, 5)
+# every other cycle finds the first COUNTDOWN cycle on the read or one cycle after it, and a
+# command acts one cycle after its access, so these offsets cover the first 15 cycles of the
+# countdown.
+SECOND_OFFSETS = range(-1, 13)
 
 # One training takes about 4 * delay + 120 cycles: the partner follows within a channel
 # crossing and 12 cycles, each RX finds its lanes from 4 sets and settles for 8 cycles, the
@@ -479,16 +479,16 @@ class PinApb:
 
 
 async def command_script(bench: Bench, target: str, first: int, second: int | None,
-                         timeout: int = 2000):
-    """Write 3 to A's CTRL with its access phase in cycle ``first``, and read the target's
-    STATUS in every other cycle from first + 2. With ``second`` the reads stop in time for a
-    write of 3 to the target's CTRL in that cycle, and otherwise at the first read that
-    shows COUNTDOWN. Returns the cycle of that read, or None."""
+                         timeout: int = 2000, first_side: str = "a"):
+    """Write 3 to the first side's CTRL with its access phase in cycle ``first``, and read
+    the target's STATUS in every other cycle from first + 2. With ``second`` the reads stop
+    in time for a write of 3 to the target's CTRL in that cycle, and otherwise at the first
+    read that shows COUNTDOWN. Returns the cycle of that read, or None."""
     dut = bench.dut
-    buses = {"a": PinApb(bench, "a"), target: PinApb(bench, target)}
+    buses = {first_side: PinApb(bench, first_side), target: PinApb(bench, target)}
     plan = {name: {} for name in buses}
-    plan["a"][first - 1] = ("setup", regs.CTRL, 1, 3)
-    plan["a"][first] = ("access",)
+    plan[first_side][first - 1] = ("setup", regs.CTRL, 1, 3)
+    plan[first_side][first] = ("access",)
     last = first + timeout if second is None else second - 2
     for read in range(first + 2, last + 1, 2):
         plan[target][read - 1] = ("setup", regs.STATUS, 0, 0)
@@ -550,46 +550,60 @@ async def next_script_start(bench: Bench) -> int:
     return now + 8 + (-(now + 8)) % 64
 
 
-async def second_command_sweep(dut, seed: int, target: str) -> None:
+async def reset_apart(bench: Bench, later: int) -> None:
+    """Reset both sides and release B's reset a few cycles after A's, so that the two ends
+    keep their set and flit boundaries on different cycles."""
+    dut = bench.dut
+    await RisingEdge(dut.clk)
+    for name in ("a", "b"):
+        bench.sides[name].reset.value = 0
+    await ClockCycles(dut.clk, 8)
+    await FallingEdge(dut.clk)
+    bench.sides["a"].reset.value = 1
+    for _ in range(later):
+        await FallingEdge(dut.clk)
+    bench.sides["b"].reset.value = 1
+
+
+async def second_command_sweep(dut, seed: int, side: str, later: int) -> None:
     bench = Bench(dut, seed=seed)
     for delay in COUNTDOWN_DELAYS:
         for direction in ("ab", "ba"):
             bench.channel(direction, delay=delay)
-        await bench.reset()
+        await reset_apart(bench, later)
         await bench.wait_link_up()
         flags = saturate_all(bench)
         await ClockCycles(dut.clk, 300)
 
-        # Where the target's countdown starts after a first command at A
+        # Where the countdown starts after a first command
         first = await next_script_start(bench)
-        seen = await command_script(bench, target, first, None)
-        assert seen is not None, f"delay {delay}: {target.upper()} never read COUNTDOWN"
+        seen = await command_script(bench, side, first, None, first_side=side)
+        assert seen is not None, f"delay {delay}: {side.upper()} never read COUNTDOWN"
         single = await relink_after(bench, first, f"delay {delay}, one command")
         lead = seen - first
 
         relinks = []
         for offset in SECOND_OFFSETS:
-            await ClockCycles(dut.clk, 200)
+            await ClockCycles(dut.clk, 64)
             for name in ("a", "b"):
                 await bench.write(name, regs.RETRAINS, 0)
             first = await next_script_start(bench)
             second = first + lead + offset
-            what = (f"delay {delay}, second command to {target.upper()} {offset} cycles "
-                    "after its first COUNTDOWN read")
-            seen = await command_script(bench, target, first, second)
+            what = (f"delay {delay}, second command to {side.upper()} {offset} cycles after "
+                    "its first COUNTDOWN read")
+            seen = await command_script(bench, side, first, second, first_side=side)
             if second - 2 >= first + lead:
                 assert seen == first + lead, f"{what}: COUNTDOWN read at {seen} this time"
             else:
                 assert seen is None, f"{what}: COUNTDOWN read early, at {seen - first}"
             relink = await relink_after(bench, second, what)
             retrains = [await bench.read(name, regs.RETRAINS) for name in ("a", "b")]
-            assert retrains[0 if target == "a" else 1] >= 1 + (target == "a"), \
-                f"{what}: RETRAINS {retrains}"
+            assert retrains[0 if side == "a" else 1] >= 2, f"{what}: RETRAINS {retrains}"
             assert max(retrains) <= SECOND_RETRAIN_LIMIT, f"{what}: RETRAINS {retrains}"
             relinks.append((offset, relink, retrains))
-        dut._log.info("delay %d: %s reads COUNTDOWN %d cycles after A's command, link up %d "
+        dut._log.info("delay %d: %s reads COUNTDOWN %d cycles after its command, link up %d "
                       "cycles after one command; after a second command (offset, cycles, "
-                      "RETRAINS) %s", delay, target.upper(), lead, single, relinks)
+                      "RETRAINS) %s", delay, side.upper(), lead, single, relinks)
 
         await ClockCycles(dut.clk, 500)
         stop(flags)
@@ -600,13 +614,13 @@ async def second_command_sweep(dut, seed: int, target: str) -> None:
 
 
 @cocotb.test()
-async def test_second_retrain_command_in_own_countdown(dut):
-    """A retrain command to A, and a second one early in A's countdown, over channels of 18
-    to 23 cycles. The link must come back within one more training, losing nothing."""
-    await second_command_sweep(dut, 512, "a")
+async def test_second_retrain_command_early_in_countdown(dut):
+    """Two retrain commands to A over channels of 18 to 23 cycles, the second early in A's
+    countdown. The link must come back within about one more training, losing nothing."""
+    await second_command_sweep(dut, 512, "a", 0)
 
 
 @cocotb.test()
-async def test_second_retrain_command_in_partner_countdown(dut):
-    """As above, with the second command to B early in B's countdown."""
-    await second_command_sweep(dut, 513, "b")
+async def test_second_retrain_command_with_ends_apart(dut):
+    """As above with the commands to B, whose reset ends 2 cycles after A's."""
+    await second_command_sweep(dut, 513, "b", 2)

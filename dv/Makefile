@@ -12,8 +12,8 @@ RTL_LISTS := $(ROOT)/rtl/kor_d2d_adapter.f $(ROOT)/rtl/kor_checkers.f
 
 # Runs: name, test module, test name filter, top parameters, environment. The longest runs
 # come first so that they start first under make -j.
-RUNS := fair11 fair31 fair14 fair72 fair255 resetfair fairness models rewind review5 roundtrip \
-	reset repair flips countdown countdown2 switchflit \
+RUNS := fair11 fair31 fair14 fair72 fair255 resetfair fairness countdown countdown2 models rewind review5 roundtrip \
+	switchflit reset repair flips \
 	util65 halfwidth repair2 twolanes review6 review2 review3 utilrand halfrandom starved review4 \
 	naks decidedmask retrain reset2 repairtime review1 ctrllength regcollide regirq linkdown errors latency \
 	credits bringup traffic first regs spare0event spare0 ctrl0 halfclean resetctrl mapack idlegaps \

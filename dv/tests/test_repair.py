@@ -677,9 +677,8 @@ async def test_two_lanes_cross_in_one_window(dut):
 
 
 # Channel delays of the switch flit sweep. A's RX completes a flit a fixed number of cycles
-# after B hands it off plus the delay, and both ends train in step over a symmetric
-# channel, so the delays modulo 4 give every phase of that completion against A's hand-off,
-# each of them twice.
+# after B hands it off plus the delay, so four delays in a row give every phase of that
+# completion against A's hand-off. The sweep checks from the lanes that they did.
 SWITCH_DELAYS = range(16, 24)
 SWITCH_WIRE = 12
 TRAINED_OUT = 1 << 3 | 1 << 9

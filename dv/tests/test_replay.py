@@ -394,7 +394,7 @@ async def decided_mask_at_retrain(dut, seed: int, commander: str) -> None:
         await RisingEdge(dut.clk)
     command = int(dut.cycle.value)
     await bench.write(commander, regs.CTRL, 0x3)
-    (ab, _, ab_flits), (_, _, ba_flits) = await capture
+    (_, _, ab_flits), (_, _, ba_flits) = await capture
     base = int(dut.ab_capture_start.value) + 1
     requests = [decoded.flit.sideband for _, decoded in ba_flits
                 if decoded.accepted and decoded.flit.sideband.msg_type == MSG_MAP_REQ]
@@ -448,8 +448,8 @@ COUNTDOWN_DELAYS = range(18, 24)
 STATE_COUNTDOWN = 3
 
 # Offsets of the second command's access phase from the first read of COUNTDOWN. A read
-# every other cycle finds the first COUNTDOWN cycle on the read or one cycle after it, and a
-# command acts one cycle after its access, so these offsets cover the first 15 cycles of the
+# every other cycle sees COUNTDOWN in its first cycle or in the one after, and a command
+# acts one cycle after its access, so these offsets cover the first 15 cycles of the
 # countdown.
 SECOND_OFFSETS = range(-1, 13)
 
@@ -460,6 +460,8 @@ SECOND_OFFSETS = range(-1, 13)
 # partner to restart once more on top, while it stays far below the 8192-cycle training
 # timeout.
 SECOND_RELINK_LIMIT = 1000
+
+# Two for the commanded side, and one more on each side for following the other's restart
 SECOND_RETRAIN_LIMIT = 3
 
 
@@ -543,7 +545,7 @@ async def relink_after(bench: Bench, start: int, what: str) -> int:
                                  f"RETRAINS {retrains}")
 
 
-async def next_script_start(bench: Bench) -> int:
+def next_script_start(bench: Bench) -> int:
     """A cycle at least 8 ahead on a fixed phase of 64, so that every first command lands at
     the same point of the training set and flit grids."""
     now = int(bench.dut.cycle.value)
@@ -576,7 +578,7 @@ async def second_command_sweep(dut, seed: int, side: str, later: int) -> None:
         await ClockCycles(dut.clk, 300)
 
         # Where the countdown starts after a first command
-        first = await next_script_start(bench)
+        first = next_script_start(bench)
         seen = await command_script(bench, side, first, None, first_side=side)
         assert seen is not None, f"delay {delay}: {side.upper()} never read COUNTDOWN"
         single = await relink_after(bench, first, f"delay {delay}, one command")
@@ -587,7 +589,7 @@ async def second_command_sweep(dut, seed: int, side: str, later: int) -> None:
             await ClockCycles(dut.clk, 64)
             for name in ("a", "b"):
                 await bench.write(name, regs.RETRAINS, 0)
-            first = await next_script_start(bench)
+            first = next_script_start(bench)
             second = first + lead + offset
             what = (f"delay {delay}, second command to {side.upper()} {offset} cycles after "
                     "its first COUNTDOWN read")

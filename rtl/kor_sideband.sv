@@ -266,14 +266,19 @@ module kor_sideband #(
   lane_mask_t        tx_mask_q;
   logic              tx_half_q;
   logic              new_request;
+  logic       [15:0] distance_now;
+  logic       [15:0] distance_next;
   logic       [15:0] distance;
 
   assign new_request = rx_flit_mode && rx_flit_done && rx_accepted && rx_message &&
       (!seen_valid_q || rx_message_id != seen_id_q);
 
   // Distance from the next flit the TX hands off. In a hand-off cycle the count still names the
-  // flit going out, which can no longer switch, so the hand-off goes in as the adder's borrow.
-  assign distance = rx_message_flit + ~tx_flit_count + 16'(!tx_handoff);
+  // flit going out, which can no longer switch, so the distance is one less. The hand-off is
+  // decoded late in the cycle, so it picks between two adders rather than feed a carry chain.
+  assign distance_now = rx_message_flit - tx_flit_count;
+  assign distance_next = rx_message_flit + ~tx_flit_count;
+  assign distance = tx_handoff ? distance_next : distance_now;
 
   logic late_width;
   assign late_width = new_request && distance[15] && rx_message_half != tx_half;

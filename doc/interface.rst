@@ -776,13 +776,16 @@ The RX trains in these steps.
    search starts again.
 #. The new lane delays settle for 8 cycles, and then the RX is trained.
 
-When its RX is trained, our TX sends READY sets. They ask for the mask in force
-on our RX (kept from before) with the lanes failed now added, converted to the
+When its RX is trained, our TX sends READY sets. They ask for the mask of our
+RX in its last flit mode, or the mask of its switch if one was pending then
+(see Warm retrain), with the lanes failed now added, converted to the
 partner's TX numbering, and for half width when fewer than 16 healthy lanes
-are left. The mask and width are fixed from the first READY set until the next
-training. No management acknowledgement is needed for a width chosen at
-training, because the link is not running then. When neither half has 8 healthy
-lanes, or when the 16-lane build has any failed lane, the link goes down.
+are left. Lanes failed by a training that did not reach flit mode, such as one
+that ended in DOWN, are not kept and are tried again at the next training. The
+mask and width are fixed from the first READY set until the next training. No
+management acknowledgement is needed for a width chosen at training, because
+the link is not running then. When neither half has 8 healthy lanes, or when
+the 16-lane build has any failed lane, the link goes down.
 
 The partner counts as ready once we have received 4 good sets from it in state
 READY or COUNTDOWN with no good TRAIN set among them. A good TRAIN set starts

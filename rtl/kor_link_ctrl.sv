@@ -198,6 +198,7 @@ module kor_link_ctrl #(
   logic                         request_half_ok_q;
   lane_mask_t                   rx_target_mask_q;
   logic                         rx_target_half_q;
+  lane_mask_t                   rx_decided_mask_q;
   logic       [SettleWidth-1:0] settle_q;
 
   function automatic lane_mask_t to_tx_numbering(input logic [NumLanes-1:0] rx_lanes,
@@ -224,6 +225,7 @@ module kor_link_ctrl #(
       request_mask_q    <= '0;
       request_full_q    <= 1'b0;
       request_half_ok_q <= 1'b0;
+      rx_decided_mask_q <= '0;
       settle_q          <= '0;
     end else begin
       if (train_done) begin
@@ -236,8 +238,13 @@ module kor_link_ctrl #(
       end else if (settle_q != SettleLast) begin
         settle_q <= settle_q + 1'b1;
       end
+
+      // Training starts from the target of the last flit mode, which holds a pending switch. The
+      // target itself is not used, because a training that ends in DOWN leaves its failed lanes
+      // there, and a later retrain must try those lanes again.
+      if (rx_state_q == RxFlit) rx_decided_mask_q <= rx_target_mask_q;
       if (rx_state_q == RxSettle && settle_q == 0) begin
-        request_mask_q <= rx_mask_q | to_tx_numbering(~rx_good_q, rx_reversed_q);
+        request_mask_q <= rx_decided_mask_q | to_tx_numbering(~rx_good_q, rx_reversed_q);
       end
       if (rx_state_q == RxSettle && settle_q == 1) begin
         request_full_q    <= request_full;

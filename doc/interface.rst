@@ -799,14 +799,22 @@ flit counters count from 0 at that flit.
 
 The partner's RX does not need the last sets of the countdown. It arms its
 flit start from the first good COUNTDOWN set it receives with a countdown value
-``k`` from 1 to 7. If that set has index ``s``, its flit 0 starts at word 0 of
-the set position with index ``(s + k + 1) mod 16``, which is the word after the
-set with value 0. For example, a set with index 14 and value 3 places flit 0 at
-the position of index 2. Each direction enters flit mode on its own, and the
-link layer of an adapter is ready when both its TX and its RX are in flit mode.
-With a 16-cycle channel the link comes up about 165 to 190 cycles after the
-reset of both adapters ends. A failed lane stays out of use until a reset of the adapter whose RX failed it, and its
-TX lane sends the copy of logical lane 0.
+``k`` from 1 to 7. A good TRAIN or READY set received after it disarms the flit
+start until the next such COUNTDOWN set. If the arming set has index ``s``, its
+flit 0 starts at word 0 of the set position with index ``(s + k + 1) mod 16``,
+which is the word after the set with value 0. For example, a set with index 14
+and value 3 places flit 0 at the position of index 2. Each direction enters
+flit mode on its own, and the link layer of an adapter is ready when both its
+TX and its RX are in flit mode. With a 16-cycle channel the link comes up about
+165 to 190 cycles after the reset of both adapters ends. A failed lane stays out
+of use until a reset of the adapter whose RX failed it, and its TX lane sends
+the copy of logical lane 0.
+
+A good TRAIN set received while our TX counts down or is in flit mode and our
+RX is not yet in flit mode shows that the partner has restarted. Our TX then
+goes back to READY sets at its next set or flit boundary, while our RX stays
+trained, so that the partner can train again and both ends count down anew.
+This is not counted as a retrain.
 
 If flit mode is not reached within 8192 cycles of entering training, training
 starts again. This counts as a retrain, while the first training after reset or

@@ -276,6 +276,7 @@ module kor_link_ctrl #(
   logic       partner_cold;
   logic       partner_half;
   lane_mask_t partner_mask;
+  logic       partner_train;
   logic       rx_start;
 
   kor_ts_reader #(
@@ -293,6 +294,7 @@ module kor_link_ctrl #(
       .partner_cold   (partner_cold),
       .partner_half   (partner_half),
       .partner_mask   (partner_mask),
+      .partner_train  (partner_train),
       .flit_start     (rx_start)
   );
 
@@ -522,11 +524,31 @@ module kor_link_ctrl #(
   logic                           rx_ready;
 
   assign rx_ready = rx_state_q == RxTrained || rx_state_q == RxFlit;
+
+  // Partner restart seen while our TX counts down
+  // A TRAIN set after the partner was ready means that it restarted and needs our sets to train
+  // again. Our TX goes back to READY sets and our RX stays trained, because a restart of ours
+  // could meet the partner's next countdown and start it over.
+  logic resend_pending_q;
+  logic tx_resend;
+
+  assign tx_resend = enable_q && flit_boundary && !restart_now && !down_now && resend_pending_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      resend_pending_q <= 1'b0;
+    end else if (!enable_q || restart_now || down_now || tx_resend || rx_state_q != RxTrained) begin
+      resend_pending_q <= 1'b0;
+    end else if (partner_train && (tx_state_q == TxCountdown || tx_state_q == TxFlit)) begin
+      resend_pending_q <= 1'b1;
+    end
+  end
+
   assign countdown_start = tx_state_q == TxTrain && word_last && !restart_now && !down_now &&
       rx_ready && partner_ready && tx_engine_ready;
   // Flit 0 is handed off while the last countdown word is presented, because the packer's beat 0
   // reaches the TX remap one cycle after its hand-off
-  assign tx_handoff = enable_q && word_last && !restart_now && !down_now &&
+  assign tx_handoff = enable_q && word_last && !restart_now && !down_now && !tx_resend &&
       ((tx_state_q == TxCountdown && ts_countdown_q == 8'd0) || (tx_state_q == TxFlit && !tx_gap_q));
 
   always_ff @(posedge clk) begin
@@ -559,7 +581,7 @@ module kor_link_ctrl #(
       if (!enable_q) begin
         tx_state_q    <= TxOff;
         tx_training_q <= 1'b1;
-      end else if (restart_now || down_now) begin
+      end else if (restart_now || down_now || tx_resend) begin
         tx_state_q    <= TxTrain;
         tx_training_q <= 1'b1;
       end else if (word_last) begin
@@ -586,7 +608,7 @@ module kor_link_ctrl #(
           ts_state_q     <= TsCountdown;
           ts_countdown_q <= 8'(TsCountdownSets - 1);
         end else if (tx_state_q == TxCountdown && ts_countdown_q != 8'd0 && !restart_now &&
-                     !down_now) begin
+                     !down_now && !tx_resend) begin
           ts_countdown_q <= ts_countdown_q - 1'b1;
         end else begin
           ts_state_q     <= rx_ready && rx_state_q != RxDown && !restart_now && !down_now ?

@@ -444,7 +444,7 @@ bind kor_link_ctrl kor_link_ctrl_checker #(
     .tx_handoff       (tx_handoff),
     .tx_flit_mode     (tx_state_q == TxFlit),
     .tx_countdown_last(tx_state_q == TxCountdown && ts_countdown_q == 8'd0),
-    .tx_stop          (restart_now || down_now || !enable_q),
+    .tx_stop          (restart_now || down_now || tx_resend || !enable_q),
     .tx_half          (tx_half_q),
     .tx_mask          (tx_mask_q),
     .tx_map           (tx_map_q),

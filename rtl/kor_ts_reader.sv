@@ -1,7 +1,8 @@
 // Reader of the partner's training sets on one good RX lane.
 // The aligned words of the selected lane are gathered into a set and checked like any share.
-// A set that fails moves the reader to the next good lane. The first countdown set seen names
-// the set after which flit 0 starts, and flit_start is raised in the word before it.
+// A set that fails moves the reader to the next good lane. A countdown set names the set after
+// which flit 0 starts, and flit_start is raised in the word before it. Any other good set read
+// after it disarms the start, because the partner has left its countdown.
 
 module kor_ts_reader #(
     parameter int unsigned NumLanes = 18
@@ -18,6 +19,7 @@ module kor_ts_reader #(
     output logic                               partner_cold,
     output logic                               partner_half,
     output kor_pkg::lane_mask_t                partner_mask,
+    output logic                               partner_train,
     output logic                               flit_start
 );
 
@@ -129,7 +131,7 @@ module kor_ts_reader #(
     if (!rst_n) begin
       start_armed_q <= 1'b0;
       start_index_q <= '0;
-    end else if (!reading) begin
+    end else if (!reading || (set_valid_q && partner_state_q != TsCountdown)) begin
       start_armed_q <= 1'b0;
     end else if (set_valid_q && !start_armed_q && partner_state_q == TsCountdown &&
                  partner_countdown_q != 8'd0 && partner_countdown_q < 8'(TsCountdownSets)) begin
@@ -141,5 +143,6 @@ module kor_ts_reader #(
   assign partner_request = set_valid_q &&
       (partner_state_q == TsReady || partner_state_q == TsCountdown);
   assign partner_ready = partner_ready_q == 3'(ReadySets);
+  assign partner_train = set_valid_q && partner_state_q == TsTrain;
 
 endmodule

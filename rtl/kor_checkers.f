@@ -8,5 +8,6 @@ rtl/kor_remap_checker.sv
 rtl/kor_lane_monitor_checker.sv
 rtl/kor_sideband_checker.sv
 rtl/kor_link_ctrl_checker.sv
+rtl/kor_ts_reader_checker.sv
 rtl/kor_apb_checker.sv
 rtl/kor_d2d_adapter_checker.sv

@@ -781,13 +781,16 @@ The RX trains in these steps.
    search starts again.
 #. The new lane delays settle for 8 cycles, and then the RX is trained.
 
-When its RX is trained, our TX sends READY sets. They ask for the mask in force
-on our RX (kept from before) with the lanes failed now added, converted to the
+When its RX is trained, our TX sends READY sets. They ask for the mask of our
+RX in its last flit mode, or the mask of its switch if one was pending then
+(see Warm retrain), with the lanes failed now added, converted to the
 partner's TX numbering, and for half width when fewer than 16 healthy lanes
-are left. The mask and width are fixed from the first READY set until the next
-training. No management acknowledgement is needed for a width chosen at
-training, because the link is not running then. When neither half has 8 healthy
-lanes, or when the 16-lane build has any failed lane, the link goes down.
+are left. Lanes failed by a training that did not reach flit mode, such as one
+that ended in DOWN, are not kept and are tried again at the next training. The
+mask and width are fixed from the first READY set until the next training. No
+management acknowledgement is needed for a width chosen at training, because
+the link is not running then. When neither half has 8 healthy lanes, or when
+the 16-lane build has any failed lane, the link goes down.
 
 The partner counts as ready once we have received 4 good sets from it in state
 READY or COUNTDOWN with no good TRAIN set among them. A good TRAIN set starts
@@ -801,14 +804,22 @@ flit counters count from 0 at that flit.
 
 The partner's RX does not need the last sets of the countdown. It arms its
 flit start from the first good COUNTDOWN set it receives with a countdown value
-``k`` from 1 to 7. If that set has index ``s``, its flit 0 starts at word 0 of
-the set position with index ``(s + k + 1) mod 16``, which is the word after the
-set with value 0. For example, a set with index 14 and value 3 places flit 0 at
-the position of index 2. Each direction enters flit mode on its own, and the
-link layer of an adapter is ready when both its TX and its RX are in flit mode.
-With a 16-cycle channel the link comes up about 165 to 190 cycles after the
-reset of both adapters ends. A failed lane stays out of use until a reset of the adapter whose RX failed it, and its
-TX lane sends the copy of logical lane 0.
+``k`` from 1 to 7. A good TRAIN or READY set received after it disarms the flit
+start until the next such COUNTDOWN set. If the arming set has index ``s``, its
+flit 0 starts at word 0 of the set position with index ``(s + k + 1) mod 16``,
+which is the word after the set with value 0. For example, a set with index 14
+and value 3 places flit 0 at the position of index 2. Each direction enters
+flit mode on its own, and the link layer of an adapter is ready when both its
+TX and its RX are in flit mode. With a 16-cycle channel the link comes up about
+165 to 190 cycles after the reset of both adapters ends. A failed lane stays out
+of use until a reset of the adapter whose RX failed it, and its TX lane sends
+the copy of logical lane 0.
+
+A good TRAIN set received while our TX counts down or is in flit mode and our
+RX is not yet in flit mode shows that the partner has restarted. Our TX then
+goes back to READY sets at its next set or flit boundary, while our RX stays
+trained, so that the partner can train again and both ends count down anew.
+This is not counted as a retrain.
 
 If flit mode is not reached within 8192 cycles of entering training, training
 starts again. This counts as a retrain, while the first training after reset or

@@ -198,6 +198,7 @@ module kor_link_ctrl #(
   logic                         request_half_ok_q;
   lane_mask_t                   rx_target_mask_q;
   logic                         rx_target_half_q;
+  lane_mask_t                   rx_decided_mask_q;
   logic       [SettleWidth-1:0] settle_q;
 
   function automatic lane_mask_t to_tx_numbering(input logic [NumLanes-1:0] rx_lanes,
@@ -224,6 +225,7 @@ module kor_link_ctrl #(
       request_mask_q    <= '0;
       request_full_q    <= 1'b0;
       request_half_ok_q <= 1'b0;
+      rx_decided_mask_q <= '0;
       settle_q          <= '0;
     end else begin
       if (train_done) begin
@@ -236,8 +238,13 @@ module kor_link_ctrl #(
       end else if (settle_q != SettleLast) begin
         settle_q <= settle_q + 1'b1;
       end
+
+      // Training starts from the target of the last flit mode, which holds a pending switch. The
+      // target itself is not used, because a training that ends in DOWN leaves its failed lanes
+      // there, and a later retrain must try those lanes again.
+      if (rx_state_q == RxFlit) rx_decided_mask_q <= rx_target_mask_q;
       if (rx_state_q == RxSettle && settle_q == 0) begin
-        request_mask_q <= rx_mask_q | to_tx_numbering(~rx_good_q, rx_reversed_q);
+        request_mask_q <= rx_decided_mask_q | to_tx_numbering(~rx_good_q, rx_reversed_q);
       end
       if (rx_state_q == RxSettle && settle_q == 1) begin
         request_full_q    <= request_full;
@@ -269,6 +276,7 @@ module kor_link_ctrl #(
   logic       partner_cold;
   logic       partner_half;
   lane_mask_t partner_mask;
+  logic       partner_train;
   logic       rx_start;
 
   kor_ts_reader #(
@@ -286,6 +294,7 @@ module kor_link_ctrl #(
       .partner_cold   (partner_cold),
       .partner_half   (partner_half),
       .partner_mask   (partner_mask),
+      .partner_train  (partner_train),
       .flit_start     (rx_start)
   );
 
@@ -515,11 +524,31 @@ module kor_link_ctrl #(
   logic                           rx_ready;
 
   assign rx_ready = rx_state_q == RxTrained || rx_state_q == RxFlit;
+
+  // Partner restart seen while our TX counts down
+  // A TRAIN set after the partner was ready means that it restarted and needs our sets to train
+  // again. Our TX goes back to READY sets and our RX stays trained, because a restart of ours
+  // could meet the partner's next countdown and start it over.
+  logic resend_pending_q;
+  logic tx_resend;
+
+  assign tx_resend = enable_q && flit_boundary && !restart_now && !down_now && resend_pending_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      resend_pending_q <= 1'b0;
+    end else if (!enable_q || restart_now || down_now || tx_resend || rx_state_q != RxTrained) begin
+      resend_pending_q <= 1'b0;
+    end else if (partner_train && (tx_state_q == TxCountdown || tx_state_q == TxFlit)) begin
+      resend_pending_q <= 1'b1;
+    end
+  end
+
   assign countdown_start = tx_state_q == TxTrain && word_last && !restart_now && !down_now &&
       rx_ready && partner_ready && tx_engine_ready;
   // Flit 0 is handed off while the last countdown word is presented, because the packer's beat 0
   // reaches the TX remap one cycle after its hand-off
-  assign tx_handoff = enable_q && word_last && !restart_now && !down_now &&
+  assign tx_handoff = enable_q && word_last && !restart_now && !down_now && !tx_resend &&
       ((tx_state_q == TxCountdown && ts_countdown_q == 8'd0) || (tx_state_q == TxFlit && !tx_gap_q));
 
   always_ff @(posedge clk) begin
@@ -552,7 +581,7 @@ module kor_link_ctrl #(
       if (!enable_q) begin
         tx_state_q    <= TxOff;
         tx_training_q <= 1'b1;
-      end else if (restart_now || down_now) begin
+      end else if (restart_now || down_now || tx_resend) begin
         tx_state_q    <= TxTrain;
         tx_training_q <= 1'b1;
       end else if (word_last) begin
@@ -579,7 +608,7 @@ module kor_link_ctrl #(
           ts_state_q     <= TsCountdown;
           ts_countdown_q <= 8'(TsCountdownSets - 1);
         end else if (tx_state_q == TxCountdown && ts_countdown_q != 8'd0 && !restart_now &&
-                     !down_now) begin
+                     !down_now && !tx_resend) begin
           ts_countdown_q <= ts_countdown_q - 1'b1;
         end else begin
           ts_state_q     <= rx_ready && rx_state_q != RxDown && !restart_now && !down_now ?

@@ -20,11 +20,11 @@ PLINK_RUNS := plink_fair plink_regs plink_stale plink_fairloss plink_pl1 plink_r
 	plink_pl3 plink_mixed plink_models plink_regirq plink_util16 plink_loss plink_isolation \
 	plink_regcount plink_lanes plink_inject plink_tm plink_ber plink_util64 plink_latency \
 	plink_utilone plink_fec plink_reset plink_deadlane plink_recovery plink_resetone \
-	plink_retrain plink_countdown plink_training plink_lockloss plink_cells plink_ctrl0 plink_bringup plink_first
+	plink_retrain plink_countdown plink_countlong plink_training plink_lockloss plink_cells plink_ctrl0 plink_bringup plink_first
 
 # Runs that fail on the current design for a fault in the design, reported by the summary
 # without failing it
-PLINK_KNOWN_FAIL :=
+PLINK_KNOWN_FAIL := plink_countlong
 
 plink_bringup_MODULE := test_plink_link
 plink_bringup_FILTER := test_bring_up
@@ -59,6 +59,8 @@ plink_retrain_MODULE := test_plink_training
 plink_retrain_FILTER := test_retrain_limit|test_management_retrain
 plink_countdown_MODULE := test_plink_training
 plink_countdown_FILTER := test_retrain_in_countdown_from_reset|test_second_retrain_in_partner_countdown
+plink_countlong_MODULE := test_plink_training
+plink_countlong_FILTER := test_second_retrain_late_in_partner_countdown
 plink_reset_MODULE := test_plink_reset
 plink_reset_FILTER := test_reset_[ab]_with_gap
 plink_resetone_MODULE := test_plink_reset

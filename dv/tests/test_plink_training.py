@@ -438,3 +438,48 @@ async def test_second_retrain_in_partner_countdown(dut):
     await check_stays_up(env, lanes, up_cycle)
     await no_protocol_errors(env)
     await finish(env, flags)
+
+
+# Channel delays at which a second retrain placed late in the partner's first countdown set
+# lands as our own countdown ends
+LONG_DELAYS = range(18, 25)
+# Cycles from the partner's countdown-7 set seen on its lanes to the start of the write
+LATE_WRITE = 4
+
+
+@cocotb.test()
+async def test_second_retrain_late_in_partner_countdown(dut):
+    """At channel delays of 18 to 24 cycles, a retrain written on A, and a second one late in
+    the first set of B's countdown after it: the link comes up within the retrain bound, stays
+    up, and cells sent across the retrains arrive once and in order."""
+    env = PlinkEnv(dut)
+    lanes = {name: TxSets(env, name) for name in SIDES}
+    for delay in LONG_DELAYS:
+        for channel in env.channels.values():
+            channel.set_delay(delay)
+        await env.reset()
+        bound = retrain_bound(delay)
+        await bring_up(env)
+        for name in SIDES:
+            for cls in env.classes():
+                env.send_random(name, cls, 3)
+        await ClockCycles(dut.clk, 200)
+
+        first = await retrain(env, "a")
+        watch = lanes["b"].watch(is_countdown(7))
+        found = await watch.wait(dut.clk, bound)
+        assert found is not None, \
+            f"delay {delay}: B started no countdown within {bound} cycles of the retrain"
+        await ClockCycles(dut.clk, LATE_WRITE)
+        written = await retrain(env, "a")
+        env.log.info("delay %d: retrain on A at cycle %d, B countdown 7 on its lanes at cycle "
+                     "%d, second retrain written at cycle %d", delay, first, found.cycle, written)
+        await check_cut(env, lanes["a"], written)
+        up_cycle = await wait_both_up(env, lanes, written, bound)
+        figure(env, f"link up after a late second retrain, {delay}-cycle channel",
+               f"{up_cycle - written} cycles", f"at most {bound}")
+        await check_stays_up(env, lanes, up_cycle)
+        await env.drain(timeout=20000)
+        await no_protocol_errors(env)
+    env.report()
+    env.check()

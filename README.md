@@ -70,11 +70,11 @@ All simulation figures come from two adapters joined by a 16-cycle channel model
 | Dead lane to traffic on the spare, default RETRAIN_LIMIT | at most 4,000 cycles | 272 cycles, no retrain | `make -C dv repair` |
 | Dead lane with every MAP_REQ lost until after the switch flit | at most 4,000 cycles | 336 cycles, no retrain, none lost, duplicated or reordered | `make -C dv latemap` |
 | Reset to link up | | 208 cycles | `make -C dv bringup` |
-| Top-level tests of the adapter | every test passes | 82 tests in 54 runs pass | `make test` |
-| Line and branch coverage of the RTL, all 82 tests under Verilator | at least 90% each | 97.9% of lines, 97.7% of branches | `make coverage` |
+| Top-level tests of the adapter | every test passes | 89 tests in 59 runs pass | `make test` |
+| Line and branch coverage of the RTL, all 89 tests under Verilator | at least 90% each | 97.9% of lines, 97.6% of branches | `make coverage` |
 | Cover points of the test plan (`dv/README.rst`) | every one hit | 179 of 179, none excluded | `make coverage` |
 | Formal proofs of the adapter (SymbiYosys, unbounded), each property also a concurrent assertion in simulation | | 26 of 26 tasks pass (the 4 `sideband_reset` tasks of the row 10 mutant proof were run on their own) | `make formal` |
-| RTL mutants of the adapter (rows 1 to 34) | every row killed or waived | 30 killed, 1 proved equivalent (row 10, `dv/mutants/README.rst`) | `make mutants` |
+| RTL mutants of the adapter (rows 1 to 34, 31 rows) | every row killed or waived | 30 killed, 1 proved equivalent (row 10, `dv/mutants/README.rst`) | `make mutants` |
 | Protocol models (Murphi) | no error or deadlock | 7 runs pass, the longest 121 s | `make model` |
 | Synthesis, ASAP7 slow corner, 2,500 ps, default build | no negative slack | +192 ps (ideal clock, no placement), 252,379 cells, 51,125 flops, 44,794 um2 with the macros | `make synth` |
 | Synthesis of the `SPARE_EN = 0` and `CTRL_EN = 0` builds | no negative slack | +218 ps, 243,923 cells, 43,664 um2, and +168 ps, 235,848 cells, 41,347 um2 | `make synth` |
@@ -263,6 +263,9 @@ The figures come from two `kor_plink` instances joined by the testbench's channe
 - A request that is never answered (dead lanes in both directions at once, or every MAP_REQ lost for good) still ends in one warm retrain per side, after the 64-flit bound of the specification (694 cycles after the lane dies in `make -C dv models`). No byte is lost.
 - At a late switch, A can send one NOP on the new map stamped with the NAK epoch it already honoured, so B opens a new epoch and A rewinds once more (design review row T3). It costs about one round trip and loses nothing.
 - The protocol models leave out data in the B to A direction, the control class, DRR and the token bucket, slot packing, and combinations of events within one run (`doc/protocol_models.rst`).
+- A request taken when its switch flit N is only 0 or 1 flits ahead of A's next hand-off counts as in time, but the TX map needs about 7 cycles to be ready, so A switches one flit late. B rejects flit N and it is replayed, and for a width change both ends retrain. It takes a `LEAD` of about the round trip in flits or less (14 flits at a 16-cycle channel), and the sideband checker's `tx_switch_not_missed` assertion fails on it.
+- A corrupted set that still reads as a good TRAIN set (marker intact and a matching CRC-8) while our TX counts down sends our TX back to READY sets although the partner has not restarted. The link then waits for the 8,192-cycle training timeout and trains again.
+- The concurrent twin `no_handoff_before_restart` of the link controller proof behind mutant row 10 has not been seen to fail on a planted fault, as the other twins were, because no one-line fault of the link controller was found that breaks it.
 - Half-width traffic has no rate target in the requirements. The test expects at least 95% of 102.4 Gb/s and measures 100%.
 - The adapter's RTL is as released in 1.0, and its layout, equivalence check and gate-level runs were not repeated for release 1.1. Their make targets now also take the traffic manager, and they were checked to give the adapter the same commands and job files as before.
 - Traffic manager: the layout was run with one placement seed and is checked by the router alone, as the adapter's. The macro placer arranges the 16 banks differently for small netlist changes, and at 40% utilization with a 2 um halo one arrangement left about 17,000 tracks of global routing overflow, so the configuration keeps both a 33% utilization and a 5 um halo.
@@ -278,6 +281,7 @@ The figures come from two `kor_plink` instances joined by the testbench's channe
 - Package link: the receive buffers keep their 15-bit slot records in a second register file beside each cell buffer, so the block needs 80 register-file tiles where the architecture counted 76, and its fallback to one-port banks has not been tried.
 - Package link: `make coverage` measures lines and branches only. The package link has no list of cover points of its own, and the `cp_` points in its register checker are collected but not checked. Verilator 5.052 does not count an `if` arm whose body is only a `return`, so 7 such arms in the package and in the retry RX read as missed although the tests take them. The fairness runs are left out of the coverage step for its run time.
 - Package link: at channel delays of 18 cycles or more, a second retrain command written on one side while the partner counts down leaves the link down, the two sides restarting each other once a round trip. With the retrain taking effect 2 to 12 cycles after word 0 of the partner's countdown-7 set it hangs at delays of 18 to 21 cycles, and from 2 cycles before that word at delays of 22 and 23 cycles. The run plink_countlong shows it and is listed among the known failures.
+- Package link: `make -C dv plink_isolation` checks that cell 1 and control behind a lost flit are delivered before its replay, but it does not measure the delay that the replays sent ahead of them add, which the target bounds at 4 cycles a replay.
 - Package link: the flit log checker of the reference model infers warm retrains and the flits lost around them from gaps in the log and from later acks, because the channel cannot see a receiver's state.
 - Package link: the protocol models leave out data in the B to A direction, a third class, several slots per flit, more than one flit in flight each way, training, timer values and more than one retrain or reset per run (`doc/protocol_models.rst`).
 - Package link: with random cells of 64 to 1,518 bytes one cell port alone can fill only about 96% of its beats, so the one-port utilization target is met with about one point of margin (95.99%).

@@ -76,13 +76,13 @@ All simulation figures come from two adapters joined by a 16-cycle channel model
 | Formal proofs of the adapter (SymbiYosys, unbounded), each property also a concurrent assertion in simulation | | 26 of 26 tasks pass (the 4 `sideband_reset` tasks of the row 10 mutant proof were run on their own) | `make formal` |
 | RTL mutants of the adapter (rows 1 to 34) | every row killed or waived | 30 killed, 1 proved equivalent (row 10, `dv/mutants/README.rst`) | `make mutants` |
 | Protocol models (Murphi) | no error or deadlock | 7 runs pass, the longest 121 s | `make model` |
-| Synthesis, ASAP7 slow corner, 2,500 ps, default build | no negative slack | +192 ps (ideal clock, no placement), 252,379 cells, 51,125 flops, 44,794 um2 with the macros | `make synth` |
-| Synthesis of the `SPARE_EN = 0` and `CTRL_EN = 0` builds | no negative slack | +218 ps, 243,923 cells, 43,664 um2, and +168 ps, 235,848 cells, 41,347 um2 | `make synth` |
-| Layout of the whole default build at full size, WC and BC, 2,500 ps | every net routed, no router DRC violation, no negative setup or hold slack | 310,464 of 310,464 nets routed, 0 router violations, worst setup +379.7 ps (WC) and +802.9 ps (BC), worst hold +22.2 ps (WC) and +5.2 ps (BC), no negative total | `make pnr` |
-| Layout size | | 305,772 cells (29,542 of them hold buffers) and 36 macros, core 113,051 um2 at 44.1% utilization | `make pnr` |
-| Equivalence with the RTL, macros compared at their pins | exit 0 | synthesized netlist: exit 0 in 200 s; routed netlist: exit 0 in 196 s | `make equiv`, `make equiv NETLIST=build/pnr/kor_d2d_adapter_routed.v` |
-| Gate-level simulation, adapter A as the synthesized netlist, B as RTL | the bring-up and traffic tests pass | bring-up 3 of 3 and traffic 2 of 2 pass, link up after 208 cycles as in RTL | `make gls` |
-| Control outputs of the netlist after reset, from unknown state | every tready, tvalid, tlast, tuser, pready, pslverr, irq and phy_tx_data known in every cycle | 1,040 cycles checked from the first cycle after reset, none with an unknown value | `make gls` |
+| Synthesis, ASAP7 slow corner, 2,500 ps, default build | no negative slack | +236 ps (ideal clock, no placement), 252,150 cells, 51,144 flops, 44,830 um2 with the macros | `make synth-default` |
+| Synthesis of the `SPARE_EN = 0` and `CTRL_EN = 0` builds | no negative slack | +111 ps, 241,301 cells, 49,540 flops, 43,464 um2, and +202 ps, 236,231 cells, 47,092 flops, 41,372 um2 | `make synth-spare_off synth-ctrl_off` |
+| Layout of the whole default build at full size, WC and BC, 2,500 ps | every net routed, no router DRC violation, no negative setup or hold slack | 310,060 of 310,060 nets routed, 0 router violations, worst setup +328.8 ps (WC) and +787.1 ps (BC), worst hold +32.7 ps (WC) and +7.4 ps (BC), no negative total | `make pnr-adapter` |
+| Layout size | | 305,365 cells (31,138 of them hold buffers) and 36 macros, core 113,088 um2 at 44.3% utilization, 16 minutes on 4 cores with synthesis | `make pnr-adapter` |
+| Equivalence with the RTL, macros compared at their pins | exit 0 | synthesized netlist: exit 0 in 395 s; routed netlist: exit 0 in 684 s | `make equiv-adapter`, `make equiv-adapter NETLIST=build/pnr/kor_d2d_adapter_routed.v` |
+| Gate-level simulation, adapter A as the synthesized netlist, B as RTL | the bring-up and traffic tests pass | bring-up 3 of 3 and traffic 2 of 2 pass, link up after 208 cycles as in RTL | `make gls-adapter` |
+| Control outputs of the netlist after reset, from unknown state | every tready, tvalid, tlast, tuser, pready, pslverr, irq and phy_tx_data known in every cycle | 1,040 cycles checked from the first cycle after reset, none with an unknown value | `make gls-adapter` |
 
 Synthesis maps the replay buffer to 8 `fakeram7_128x64` macros, each cell RX buffer to 8 `fakeregfile_128x64` and the control RX buffer to 12 `fakeregfile_32x46`. Its slack comes from the path report of the synthesis tool, which assumes an ideal clock and wires from fan-out alone, and hold is not timed there. The layout times the ports against a virtual clock that follows the clock tree, keeps a hold margin of 10 ps and a setup margin of 50 ps, and times the reset from clock tree synthesis on (`syn/kor_d2d_adapter.sdc` gives the reasons).
 
@@ -264,7 +264,8 @@ The figures come from two `kor_plink` instances joined by the testbench's channe
 - At a late switch, A can send one NOP on the new map stamped with the NAK epoch it already honoured, so B opens a new epoch and A rewinds once more (design review row T3). It costs about one round trip and loses nothing.
 - The protocol models leave out data in the B to A direction, the control class, DRR and the token bucket, slot packing, and combinations of events within one run (`doc/protocol_models.rst`).
 - Half-width traffic has no rate target in the requirements. The test expects at least 95% of 102.4 Gb/s and measures 100%.
-- The adapter's RTL is as released in 1.0, and its layout, equivalence check and gate-level runs were not repeated for release 1.1. Their make targets now also take the traffic manager, and they were checked to give the adapter the same commands and job files as before.
+- The adapter's RTL differs from release 1.0 in the link controller, the sideband engine and the training-set reader. Synthesis of all three builds, the layout of the default build, the equivalence checks of the synthesized and routed netlists and the gate-level runs were run on the current RTL, and the adapter's rows of Measured results give their figures.
+- The `SPARE_EN = 0` build is synthesized but not laid out, and it has the thinnest margin of the adapter's three builds: +111 ps on the path report and +0.1 ps on the synthesis tool's layout estimate, on the path from an aligned lane word of the deskew unit to the lane monitor's check byte accumulator.
 - Traffic manager: the layout was run with one placement seed and is checked by the router alone, as the adapter's. The macro placer arranges the 16 banks differently for small netlist changes, and at 40% utilization with a 2 um halo one arrangement left about 17,000 tracks of global routing overflow, so the configuration keeps both a 33% utilization and a 5 um halo.
 - Traffic manager: the synthesis margin is thin, +31.7 ps on the path report and +2.2 ps on the tool's layout estimate, on the path from an ingress port's head slot to the admission unit's headroom count. The layout meets with +388.6 ps at WC.
 - Traffic manager: the gate-level runs use zero-delay cells without timing checks, and they are short, because the netlist simulates at about four cycles per second. The bound checkers and cover points do not run at gate level. They were run on the netlist synthesized before the queue manager's record count became a parameter. The netlist of the final RTL has the same cells, flops and slack, and it is the one checked for equivalence. The equivalence check takes 17 to 25 minutes of a 4,500 s budget, and once ran out of a 3,000 s budget on a loaded machine (no answer, counted as a failure).

@@ -16,7 +16,7 @@ Korea-D2D joins the core die of a switch to a SerDes I/O die over 18 physical la
              +--------------------------------------------------------------------------------+
 ```
 
-This repository holds the adapter, its companion the shared-buffer traffic manager `kor_tm` that feeds the adapter's two cell ports (see [Traffic manager](#traffic-manager)), and the package link `kor_plink`, which carries the adapter's traffic between two packages over a four-lane SerDes channel (see [Package link](#package-link)). Release 1.1 holds the adapter as released in 1.0 and the traffic manager. The package link is new and not yet released: its RTL and top-level tests are complete, and its synthesis, timing, proofs, mutants and layout have not been run. Everything up to the traffic manager's section describes the adapter.
+This repository holds the adapter, its companion the shared-buffer traffic manager `kor_tm` that feeds the adapter's two cell ports (see [Traffic manager](#traffic-manager)), and the package link `kor_plink`, which carries the adapter's traffic between two packages over a four-lane SerDes channel (see [Package link](#package-link)). Release 1.1 holds the adapter and the traffic manager. The adapter's link controller, sideband engine and training-set reader have changed since then, and its figures below, layout included, are those of the current RTL. The package link is new and not yet released: its RTL and top-level tests are complete, and its synthesis, timing, proofs, mutants and layout have not been run. Everything up to the traffic manager's section describes the adapter.
 
 The specification is [doc/interface.rst](doc/interface.rst). The design review record is [doc/design_review.rst](doc/design_review.rst), and the protocol models are described in [doc/protocol_models.rst](doc/protocol_models.rst).
 
@@ -267,7 +267,6 @@ The figures come from two `kor_plink` instances joined by the testbench's channe
 - A corrupted set that still reads as a good TRAIN set (marker intact and a matching CRC-8) while our TX counts down sends our TX back to READY sets although the partner has not restarted. The link then waits for the 8,192-cycle training timeout and trains again.
 - The concurrent twin `no_handoff_before_restart` of the link controller proof behind mutant row 10 has not been seen to fail on a planted fault, as the other twins were, because no one-line fault of the link controller was found that breaks it.
 - Half-width traffic has no rate target in the requirements. The test expects at least 95% of 102.4 Gb/s and measures 100%.
-- The adapter's RTL differs from release 1.0 in the link controller, the sideband engine and the training-set reader. Synthesis of all three builds, the layout of the default build, the equivalence checks of the synthesized and routed netlists and the gate-level runs were run on the current RTL, and the adapter's rows of Measured results give their figures.
 - The `SPARE_EN = 0` build is synthesized but not laid out, and it has the thinnest margin of the adapter's three builds: +111 ps on the path report and +0.1 ps on the synthesis tool's layout estimate, on the path from an aligned lane word of the deskew unit to the lane monitor's check byte accumulator.
 - Traffic manager: the layout was run with one placement seed and is checked by the router alone, as the adapter's. The macro placer arranges the 16 banks differently for small netlist changes, and at 40% utilization with a 2 um halo one arrangement left about 17,000 tracks of global routing overflow, so the configuration keeps both a 33% utilization and a 5 um halo.
 - Traffic manager: the synthesis margin is thin, +31.7 ps on the path report and +2.2 ps on the tool's layout estimate, on the path from an ingress port's head slot to the admission unit's headroom count. The layout meets with +388.6 ps at WC.

@@ -33,8 +33,9 @@ cov_tests = $(shell awk '/^@cocotb\.test/ { test = 1; next } test && /^async def
 cov_run = $(firstword $(subst ., ,$(1)))
 cov_test = $(lastword $(subst ., ,$(1)))
 
-# Every run of the test target by default
-COV_RUNS ?= $(RUNS)
+# Every run of the test target by default, less the known failures, which the test target
+# reports without failing
+COV_RUNS ?= $(filter-out $(KNOWN_FAIL),$(RUNS))
 
 $(foreach run,$(COV_RUNS),$(eval COV_TESTS_$(run) := $(call cov_tests,$(run))))
 $(foreach run,$(COV_RUNS),$(if $(COV_TESTS_$(run)),,$(error run $(run) selects no test)))

@@ -567,9 +567,10 @@ async def reset_apart(bench: Bench, later: int) -> None:
     bench.sides["b"].reset.value = 1
 
 
-async def second_command_sweep(dut, seed: int, side: str, later: int) -> None:
+async def second_command_sweep(dut, seed: int, side: str, later: int, delays=COUNTDOWN_DELAYS,
+                               offsets=SECOND_OFFSETS) -> None:
     bench = Bench(dut, seed=seed)
-    for delay in COUNTDOWN_DELAYS:
+    for delay in delays:
         for direction in ("ab", "ba"):
             bench.channel(direction, delay=delay)
         await reset_apart(bench, later)
@@ -585,7 +586,7 @@ async def second_command_sweep(dut, seed: int, side: str, later: int) -> None:
         lead = seen - first
 
         relinks = []
-        for offset in SECOND_OFFSETS:
+        for offset in offsets:
             await ClockCycles(dut.clk, 64)
             for name in ("a", "b"):
                 await bench.write(name, regs.RETRAINS, 0)
@@ -626,3 +627,11 @@ async def test_second_retrain_command_early_in_countdown(dut):
 async def test_second_retrain_command_with_ends_apart(dut):
     """As above with the commands to B, whose reset ends 2 cycles after A's."""
     await second_command_sweep(dut, 513, "b", 2)
+
+
+@cocotb.test()
+async def test_second_retrain_command_at_long_channels(dut):
+    """Both commands to A over channels of 32 and 40 cycles, the second 10 to 19 cycles into
+    A's countdown, where the partner's countdown can be one it started before it saw A's
+    restart."""
+    await second_command_sweep(dut, 514, "a", 0, (32, 40), range(10, 20))

@@ -264,7 +264,7 @@ The figures come from two `kor_plink` instances joined by the testbench's channe
 - At a late switch, A can send one NOP on the new map stamped with the NAK epoch it already honoured, so B opens a new epoch and A rewinds once more (design review row T3). It costs about one round trip and loses nothing.
 - The protocol models leave out data in the B to A direction, the control class, DRR and the token bucket, slot packing, and combinations of events within one run (`doc/protocol_models.rst`).
 - A request taken when its switch flit N is only 0 or 1 flits ahead of A's next hand-off counts as in time, but the TX map needs about 7 cycles to be ready, so A switches one flit late. B rejects flit N and it is replayed, and for a width change both ends retrain. It takes a `LEAD` of about the round trip in flits or less (14 flits at a 16-cycle channel), and the sideband checker's `tx_switch_not_missed` assertion fails on it.
-- At channel delays of 28 to 64 cycles, a second retrain command to the same side late in its countdown (13 to 31 cycles into it, depending on the delay) can still leave the two adapters restarting each other once a round trip. Each side counts down and enters flit mode on a countdown that the partner started before it saw the restart, and the partner's following training sets take it down again. At delays of 16 to 27 cycles every offset tried came up, and so did a first command to one side and a second to the other at every delay tried up to 110. The run `countdownlong` shows it at a delay of 32 cycles and is listed among the known failures.
+- At channel delays of 28 to 64 cycles, a second retrain command to the same side late in its countdown (13 to 31 cycles into it, depending on the delay) can still leave the two adapters restarting each other once a round trip. Each side counts down and enters flit mode on a countdown that the partner started before it saw the restart, and the partner's following training sets take it down again. At delays of 16 to 25 and of 27 cycles every offset tried came up, and so did a first command to one side and a second to the other at every delay tried up to 110. The run `countdownlong` shows it at a delay of 32 cycles and is listed among the known failures.
 - A corrupted set that still reads as a good TRAIN set (marker intact and a matching CRC-8) while our TX counts down sends our TX back to READY sets although the partner has not restarted. The link then waits for the 8,192-cycle training timeout and trains again.
 - The concurrent twin `no_handoff_before_restart` of the link controller proof behind mutant row 10 has not been seen to fail on a planted fault, as the other twins were, because no one-line fault of the link controller was found that breaks it.
 - Half-width traffic has no rate target in the requirements. The test expects at least 95% of 102.4 Gb/s and measures 100%.

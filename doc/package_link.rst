@@ -547,9 +547,13 @@ A set is four 160-bit words on every lane.
    * - [3:0]
      - index
      - Set index, 0 to 15, the same on all lanes of one set
-   * - [7:4]
-     - reserved
-     - 0
+   * - [5:4]
+     - epoch
+     - The sender's training epoch, 0 in the first training after reset and counted up
+       modulo 4 at every entry to Training
+   * - [7:6]
+     - echo
+     - The partner's epoch as last read, latched at the countdown start in countdown sets
    * - [9:8]
      - lane_id
      - TX lane number
@@ -578,8 +582,8 @@ A set is four 160-bit words on every lane.
 A receiver accepts a set when word 0 is the marker, word 2 the inverted marker, word 3 equals
 word 1, the check byte matches and the state is 1, 2 or 3. The reserved bits are not checked
 apart from the copy. For example, set 5 on lane 2 of a side that is ready and warm has
-40'hA0_0002_0205 in the low bits of word 1 (index 5, lane 2, state 2, and the check
-8'h05 ^ 8'h02 ^ 8'h02 ^ 8'h00 ^ 8'hA5 = 8'hA0).
+40'hA0_0002_0205 in the low bits of word 1 (index 5, lane 2, state 2, epoch and echo 0, and
+the check 8'h05 ^ 8'h02 ^ 8'h02 ^ 8'h00 ^ 8'hA5 = 8'hA0).
 
 Deskew
 ~~~~~~
@@ -637,8 +641,8 @@ Link states
      - The deskew reports its result: Ready on a pass, Down on a failure
    * - Ready (2)
      - Sets, state ready
-     - Two sets in a row from the partner say ready or countdown: Countdown at the next set
-       boundary
+     - Two sets in a row from the partner say ready or countdown, echo our epoch and carry the
+       same partner epoch: Countdown at the next set boundary
    * - Countdown (3)
      - 8 countdown sets, 7 to 0
      - After the set with countdown 0: Flit
@@ -651,9 +655,15 @@ Link states
 
 Every state other than Disabled goes to Train at the next set boundary when a retrain or cold
 restart is requested, and to Disabled when ``CTRL.ENABLE`` is low at a set boundary. Ready,
-Countdown and Flit go to Down when the link is not ready 4,096 cycles after entering the state
-(the partner never got ready). That is reported as a training failure with the lane_fail bits
-of the last training.
+Countdown and Flit go to Down when the link is not ready 4,096 cycles after Ready was entered
+from Training (the partner never got ready). That is reported as a training failure with the
+lane_fail bits of the last training.
+
+A side in Countdown, or in Flit while its receiver is not in flit mode, that reads a valid set
+whose epoch differs from the echo of its countdown knows that the partner has restarted and will
+not use that countdown. Its TX goes back to Ready at the next set boundary and its receiver stays
+trained. This is not a retrain and is not counted. The 4,096-cycle limit runs on through such
+returns, so a partner that keeps restarting still sends the side to Down.
 
 A side sends ready only while its own receiver is trained, so the partner counts down only when
 it knows that we can receive. Both sides go through the same steps, and the link is ready when
@@ -689,12 +699,13 @@ registered, so beat 0 reaches the lanes 6 cycles after the tick.
 In flit mode tx_tick is high exactly one cycle in four, in every cycle with counter word 3, and
 beat b of every flit is on phy_tx_data in a cycle with counter word b.
 
-The receiver reads the partner's sets on the aligned lanes. When the first valid countdown set,
-with countdown k, has its word 3 at the aligned output in cycle T, beat 0 of flit 0 is presented
-in cycle T + 4k + 1 with index 0, unless a valid set that is not a countdown set is read in
-cycles T + 1 to T + 4k. That set disarms the flit start, and the next valid countdown set arms
-it again. From then on the beat output is valid in every cycle with index 0, 1, 2, 3 repeating,
-and the receiver is in flit mode. The link is up (``STATUS.LINK_UP``)
+The receiver reads the partner's sets on the aligned lanes. A countdown set arms the flit start
+only when its echo equals our epoch, because any other countdown answers one of our earlier
+trainings. When the first such set, with countdown k, has its word 3 at the aligned output in
+cycle T, beat 0 of flit 0 is presented in cycle T + 4k + 1 with index 0, unless a valid set
+that is not a countdown set is read in cycles T + 1 to T + 4k. That set disarms the flit start, and the next valid countdown set with
+our epoch as echo arms it again. From then on the beat output is valid in every cycle with
+index 0, 1, 2, 3 repeating, and the receiver is in flit mode. The link is up (``STATUS.LINK_UP``)
 while our TX is in Flit and our receiver is in flit mode.
 
 With a 16-cycle channel and lane skews of 0 to 8 words, the link came up 127 to 151 cycles after

@@ -2,7 +2,8 @@
 // Each lane runs through a short history line. During training we time-stamp the sets found on
 // every lane, pick the latest lane as reference and delay the others so that the same set index
 // lines up, then read the lane IDs for straight or reversed order. Once trained we read the
-// partner's sets on the aligned lanes and enter flit mode on the word its countdown names.
+// partner's sets on the aligned lanes and enter flit mode on the word named by a countdown that
+// answers our own training epoch.
 
 module kor_plink_deskew
   import kor_plink_pkg::*;
@@ -297,6 +298,8 @@ module kor_plink_deskew
           aligned_fields[l].index != aligned_fields[0].index ||
           aligned_fields[l].state != aligned_fields[0].state ||
           aligned_fields[l].cold != aligned_fields[0].cold ||
+          aligned_fields[l].epoch != aligned_fields[0].epoch ||
+          aligned_fields[l].echo != aligned_fields[0].echo ||
           aligned_fields[l].countdown != aligned_fields[0].countdown) begin
         aligned_same = 1'b0;
       end
@@ -305,10 +308,12 @@ module kor_plink_deskew
   end
 
   // Receive flit mode
-  // The first valid countdown set fixes the start, because set k ends 4k + 1 words before beat 0
-  // of flit 0 reaches the aligned register. A training or ready set after it means the partner
-  // gave that countdown up, so we disarm and wait for the next one rather than enter flit mode
-  // on its training sets and restart our own side.
+  // The first valid countdown set that echoes our epoch fixes the start, because set k ends
+  // 4k + 1 words before beat 0 of flit 0 reaches the aligned register. A countdown with another
+  // echo answers one of our earlier trainings, and the partner will give it up once it reads our
+  // new epoch, so we never arm on it. A training or ready set after the arming set means the
+  // partner gave that countdown up, so we disarm and wait for the next one rather than enter
+  // flit mode on its training sets and restart our own side.
   logic         flit_mode_q;
   logic   [1:0] index_q;
   logic         armed_q;
@@ -317,7 +322,7 @@ module kor_plink_deskew
   logic         countdown_dropped;
 
   assign countdown_seen = aligned_set && !flit_mode_q && !armed_q &&
-      aligned_fields[0].state == PlTsCountdown;
+      aligned_fields[0].state == PlTsCountdown && aligned_fields[0].echo == train.epoch;
   assign countdown_dropped = aligned_set && armed_q && aligned_fields[0].state != PlTsCountdown;
 
   always_ff @(posedge clk) begin
@@ -361,18 +366,22 @@ module kor_plink_deskew
   // Reports to the controller
   // In flit mode we take only sets whose marker word sits where beat 0 would be. Beat 0 of lane
   // 0 starts with the header's kind byte, which can never equal the marker.
-  logic         partner_valid_q;
-  logic         partner_cold_q;
-  logic         sets_in_flit_q;
-  logic         lock_lost_q;
+  logic               partner_valid_q;
+  logic               partner_cold_q;
+  logic               sets_in_flit_q;
+  logic               lock_lost_q;
+  logic         [1:0] partner_epoch_q;
+  logic         [1:0] partner_echo_q;
 
-  pl_ts_state_e partner_state_q;
+  pl_ts_state_e       partner_state_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       partner_valid_q <= 1'b0;
       partner_state_q <= PlTsTrain;
       partner_cold_q  <= 1'b0;
+      partner_epoch_q <= '0;
+      partner_echo_q  <= '0;
       sets_in_flit_q  <= 1'b0;
       lock_lost_q     <= 1'b0;
     end else begin
@@ -380,6 +389,8 @@ module kor_plink_deskew
       if (aligned_set && !flit_mode_q) begin
         partner_state_q <= aligned_fields[0].state;
         partner_cold_q  <= aligned_fields[0].cold;
+        partner_epoch_q <= aligned_fields[0].epoch;
+        partner_echo_q  <= aligned_fields[0].echo;
       end
       sets_in_flit_q <= aligned_set && flit_mode_q && index_q == 2'd3;
       lock_lost_q    <= state_q == DeskewTrained && !(&phy_rx_lock);
@@ -394,6 +405,8 @@ module kor_plink_deskew
   assign train.partner_valid = partner_valid_q;
   assign train.partner_state = partner_state_q;
   assign train.partner_cold  = partner_cold_q;
+  assign train.partner_epoch = partner_epoch_q;
+  assign train.partner_echo  = partner_echo_q;
   assign train.flit_mode     = flit_mode_q;
   assign train.lock_lost     = lock_lost_q;
   assign train.sets_in_flit  = sets_in_flit_q;

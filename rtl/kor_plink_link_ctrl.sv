@@ -1,7 +1,9 @@
 // Link controller of the package link: TX lanes, link state, retrain and cold restart.
 // A free-running word counter paces training sets and flits, one set or one flit every four
-// cycles. Once our receiver is trained and the partner's sets say ready, we count down eight
-// sets and tick the flit TX so that beat 0 of flit 0 follows the last set word on the lanes.
+// cycles. Every entry to training starts a new epoch, and the sets carry our epoch and echo the
+// partner's. Once our receiver is trained and two sets from the partner answer our epoch as
+// ready, we count down eight sets and tick the flit TX so that beat 0 of flit 0 follows the
+// last set word on the lanes. If the partner restarts during our countdown we go back to Ready.
 // Retrain triggers restart training warm, protocol errors restart it cold with a flush.
 
 module kor_plink_link_ctrl
@@ -61,9 +63,11 @@ module kor_plink_link_ctrl
   logic tx_flit;
   logic link_ready;
   logic rx_up;
+  logic rx_up_next;
 
   assign tx_flit    = state_q == CtrlFlit;
   assign rx_up      = state_q == CtrlReady || state_q == CtrlCountdown || state_q == CtrlFlit;
+  assign rx_up_next = state_d == CtrlReady || state_d == CtrlCountdown || state_d == CtrlFlit;
   assign link_ready = tx_flit && train.flit_mode;
 
   // Consecutive rejected flits
@@ -111,6 +115,8 @@ module kor_plink_link_ctrl
   end
 
   // Training timeout and retry period
+  // One timeout covers Ready, Countdown and Flit together, returns to Ready included, so that a
+  // partner that keeps restarting during our countdown still sends us to Down.
   logic [TimerWidth-1:0] timer_q;
   logic                  timeout_now;
   logic                  retry_now;
@@ -121,27 +127,76 @@ module kor_plink_link_ctrl
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       timer_q <= '0;
-    end else if (state_q != state_d || state_q == CtrlTrain || link_ready) begin
+    end else if ((state_q != state_d && !(rx_up && rx_up_next)) || state_q == CtrlTrain ||
+                 link_ready) begin
       timer_q <= '0;
     end else if (timer_q != '1) begin
       timer_q <= timer_q + 1'b1;
     end
   end
 
-  // Partner's readiness from its sets
-  logic [1:0] partner_ready_q;
-  logic       partner_ready;
+  // Training epoch
+  // The reset value makes the first training after reset epoch 0
+  logic       begin_train;
+  logic [1:0] epoch_q;
 
-  assign partner_ready = partner_ready_q == 2'(ReadySets);
+  assign begin_train = enable_q && word_last &&
+      (state_q == CtrlDisabled || restart_now || retry_now);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) epoch_q <= '1;
+    else if (begin_train) epoch_q <= epoch_q + 1'b1;
+  end
+
+  // Partner's readiness from its sets
+  // Only ready and countdown sets that echo our epoch count, and two in a row must come from
+  // the same partner epoch.
+  logic [1:0] partner_ready_q;
+  logic [1:0] ready_epoch_q;
+  logic       partner_ready;
+  logic       partner_answers;
+
+  assign partner_ready   = partner_ready_q == 2'(ReadySets);
+  assign partner_answers = train.partner_state != PlTsTrain && train.partner_echo == epoch_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       partner_ready_q <= '0;
+      ready_epoch_q   <= '0;
     end else if (!train.trained || train.start) begin
       partner_ready_q <= '0;
     end else if (train.partner_valid) begin
-      if (train.partner_state == PlTsTrain) partner_ready_q <= '0;
-      else if (!partner_ready) partner_ready_q <= partner_ready_q + 1'b1;
+      ready_epoch_q <= train.partner_epoch;
+      if (!partner_answers) begin
+        partner_ready_q <= '0;
+      end else if (partner_ready_q == '0 || train.partner_epoch != ready_epoch_q) begin
+        partner_ready_q <= 2'd1;
+      end else if (!partner_ready) begin
+        partner_ready_q <= partner_ready_q + 1'b1;
+      end
+    end
+  end
+
+  // Partner restart during our countdown
+  // A set with another epoch than the one our countdown answers means that the partner has
+  // restarted and will not use our countdown. Unless our receiver is already in flit mode, we
+  // go back to Ready with the receiver still trained, so that the partner gets ready sets to
+  // count.
+  logic [1:0] ts_echo_q;
+  logic       resume_state;
+  logic       resume_pending_q;
+  logic       resume_now;
+
+  assign resume_state = state_q == CtrlCountdown || (state_q == CtrlFlit && !train.flit_mode);
+  assign resume_now = word_last && resume_pending_q && resume_state && !restart_now && !timeout_now;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      resume_pending_q <= 1'b0;
+    end else if (!resume_state || resume_now) begin
+      resume_pending_q <= 1'b0;
+    end else if (train.partner_valid && train.partner_epoch != ts_echo_q) begin
+      resume_pending_q <= 1'b1;
     end
   end
 
@@ -150,13 +205,10 @@ module kor_plink_link_ctrl
   logic               ts_cold_q;
   logic         [3:0] ts_countdown_q;
   logic               countdown_start;
-  logic               begin_train;
   logic               train_fail;
 
   assign countdown_start = word_last && state_q == CtrlReady && !restart_now && !timeout_now &&
       partner_ready;
-  assign begin_train = enable_q && word_last &&
-      (state_q == CtrlDisabled || restart_now || retry_now);
   assign train_fail = (state_q == CtrlTrain && train.done && !train.pass && !restart_now) ||
       timeout_now;
 
@@ -168,6 +220,8 @@ module kor_plink_link_ctrl
       state_d = CtrlTrain;
     end else if (train_fail) begin
       state_d = CtrlDown;
+    end else if (resume_now) begin
+      state_d = CtrlReady;
     end else begin
       unique case (state_q)
         CtrlTrain: begin
@@ -196,7 +250,8 @@ module kor_plink_link_ctrl
 
   // No tick either at the boundary where a disable is taken, so that a disable loses the same
   // single flit as a restart.
-  assign tx_tick = word_last && !restart_now && !timeout_now && enable_q && regs.enable &&
+  assign tx_tick = word_last && !restart_now && !timeout_now && !resume_now && enable_q &&
+      regs.enable &&
       (state_q == CtrlFlit || (state_q == CtrlCountdown && ts_countdown_q <= 4'd1));
 
   // Cold restart and flush
@@ -222,25 +277,35 @@ module kor_plink_link_ctrl
   end
 
   // Set fields, loaded at the end of every set for the next one
+  // The echo is frozen from the countdown start until we leave Flit, because the countdown must
+  // keep naming the partner training it answers.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ts_state_q     <= PlTsTrain;
       ts_cold_q      <= 1'b1;
       ts_countdown_q <= '0;
+      ts_echo_q      <= '0;
     end else if (word_last) begin
       ts_cold_q <= cold_q || (restart_now && cold_pending_q);
       unique case (state_d)
         CtrlReady: begin
           ts_state_q     <= PlTsReady;
           ts_countdown_q <= '0;
+          ts_echo_q      <= train.partner_epoch;
         end
         CtrlCountdown: begin
           ts_state_q     <= PlTsCountdown;
           ts_countdown_q <= countdown_start ? 4'(CountdownSets - 1) : ts_countdown_q - 1'b1;
+          if (countdown_start) ts_echo_q <= ready_epoch_q;
+        end
+        CtrlFlit: begin
+          ts_state_q     <= PlTsTrain;
+          ts_countdown_q <= '0;
         end
         default: begin
           ts_state_q     <= PlTsTrain;
           ts_countdown_q <= '0;
+          ts_echo_q      <= train.partner_epoch;
         end
       endcase
     end
@@ -259,6 +324,8 @@ module kor_plink_link_ctrl
       pl_ts_fields_t fields;
       fields           = '0;
       fields.index     = cycle_q[5:2];
+      fields.epoch     = epoch_q;
+      fields.echo      = ts_echo_q;
       fields.lane_id   = 2'(p);
       fields.state     = ts_state_q;
       fields.cold      = ts_cold_q;
@@ -316,6 +383,7 @@ module kor_plink_link_ctrl
 
   assign train.run          = enable_q;
   assign train.start        = begin_train;
+  assign train.epoch        = epoch_q;
 
   assign link.tx_tick       = tx_tick;
   assign link.rx_flit_mode  = train.flit_mode;

@@ -131,7 +131,8 @@ package kor_plink_pkg;
     pl_ts_state_e state;
     logic [5:0]   reserved_lane;
     logic [1:0]   lane_id;
-    logic [3:0]   reserved_index;
+    logic [1:0]   echo;
+    logic [1:0]   epoch;
     logic [3:0]   index;
   } pl_ts_fields_t;
 

@@ -5,9 +5,11 @@ interface kor_plink_train_if;
   import kor_plink_pkg::*;
 
   // Controller to deskew. run low holds the receiver idle and untrained, start is a one-cycle
-  // pulse that drops flit mode and begins a new training attempt.
+  // pulse that drops flit mode and begins a new training attempt. epoch is our training epoch,
+  // which a partner countdown must echo to arm the flit start.
   logic                       run;
   logic                       start;
+  logic         [        1:0] epoch;
 
   // Training result. done pulses at the end of every attempt, with pass and lane_fail valid in
   // that cycle. lane_fail and reversed hold until the next done.
@@ -21,6 +23,8 @@ interface kor_plink_train_if;
   logic                       partner_valid;
   pl_ts_state_e               partner_state;
   logic                       partner_cold;
+  logic         [        1:0] partner_epoch;
+  logic         [        1:0] partner_echo;
 
   // Receive flit mode and the receive-side reasons to leave it
   logic                       flit_mode;
@@ -30,6 +34,7 @@ interface kor_plink_train_if;
   modport deskew(
       input run,
       input start,
+      input epoch,
       output done,
       output pass,
       output trained,
@@ -38,6 +43,8 @@ interface kor_plink_train_if;
       output partner_valid,
       output partner_state,
       output partner_cold,
+      output partner_epoch,
+      output partner_echo,
       output flit_mode,
       output lock_lost,
       output sets_in_flit
@@ -46,6 +53,7 @@ interface kor_plink_train_if;
   modport ctrl(
       output run,
       output start,
+      output epoch,
       input done,
       input pass,
       input trained,
@@ -54,6 +62,8 @@ interface kor_plink_train_if;
       input partner_valid,
       input partner_state,
       input partner_cold,
+      input partner_epoch,
+      input partner_echo,
       input flit_mode,
       input lock_lost,
       input sets_in_flit

@@ -5,16 +5,22 @@ module kor_plink_deskew_checker
 #(
     parameter int unsigned DeskewMax = 8
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    trained,
-    input logic                    reversed,
-    input logic [PlLanes-1:0][1:0] lane_id,
-    input logic [PlLanes-1:0][5:0] phase,
-    input logic [PlLanes-1:0][5:0] delay,
-    input logic                    flit_mode,
-    input logic                    beat_valid,
-    input logic [        1:0]      beat_index
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            trained,
+    input logic                            reversed,
+    input logic         [PlLanes-1:0][1:0] lane_id,
+    input logic         [PlLanes-1:0][5:0] phase,
+    input logic         [PlLanes-1:0][5:0] delay,
+    input logic                            flit_mode,
+    input logic                            beat_valid,
+    input logic         [        1:0]      beat_index,
+    input logic                            reading,
+    input logic         [        1:0]      epoch,
+    input logic                            set_valid,
+    input pl_ts_state_e                    set_state,
+    input logic         [        3:0]      set_countdown,
+    input logic         [        1:0]      set_echo
 );
 
   function automatic logic order_ok(input logic [PlLanes-1:0][1:0] ids, input logic crossed);
@@ -55,21 +61,71 @@ module kor_plink_deskew_checker
       beat_index
   ) + 2'd1);
 
+  // Flit start named by the arming set
+  // Only a countdown set that echoes our epoch arms, and any other valid set disarms. The start
+  // is kept as a cycle count of its own, 4k + 1 cycles after the arming set with countdown k.
+  logic       armed_q;
+  logic [7:0] cycle_q;
+  logic [7:0] start_cycle_q;
+  logic       arming;
+  logic       stale_countdown;
+
+  assign arming = reading && set_valid && !flit_mode && !armed_q && set_state == PlTsCountdown &&
+      set_echo == epoch;
+  assign stale_countdown = reading && set_valid && !flit_mode && set_state == PlTsCountdown &&
+      set_echo != epoch;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) cycle_q <= '0;
+    else cycle_q <= cycle_q + 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !reading || flit_mode) begin
+      armed_q       <= 1'b0;
+      start_cycle_q <= '0;
+    end else if (set_valid && set_state != PlTsCountdown) begin
+      armed_q <= 1'b0;
+    end else if (arming) begin
+      armed_q       <= 1'b1;
+      start_cycle_q <= cycle_q + {2'b00, set_countdown, 2'b00} + 8'd1;
+    end
+  end
+
+  start_when_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      flit_mode
+  ) |-> armed_q && cycle_q == start_cycle_q);
+  assert property (@(posedge clk) !rst_n || !flit_mode || $past(
+      flit_mode
+  ) || (armed_q && cycle_q == start_cycle_q));
+
+  start_not_missed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reading && armed_q && cycle_q == start_cycle_q |-> flit_mode);
+
   cover property (@(posedge clk) disable iff (!rst_n) trained && reversed);
+  cover property (@(posedge clk) disable iff (!rst_n) stale_countdown);
 
 endmodule
 
 bind kor_plink_deskew kor_plink_deskew_checker #(
     .DeskewMax(DeskewMax)
 ) u_deskew_checker (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .trained   (train.trained),
-    .reversed  (train.reversed),
-    .lane_id   (id_q),
-    .phase     (phase_q),
-    .delay     (delay_q),
-    .flit_mode (train.flit_mode),
-    .beat_valid(beat.valid),
-    .beat_index(beat.index)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .trained      (train.trained),
+    .reversed     (train.reversed),
+    .lane_id      (id_q),
+    .phase        (phase_q),
+    .delay        (delay_q),
+    .flit_mode    (train.flit_mode),
+    .beat_valid   (beat.valid),
+    .beat_index   (beat.index),
+    .reading      (train.run && !train.start && train.trained),
+    .epoch        (train.epoch),
+    .set_valid    (aligned_set),
+    .set_state    (aligned_fields[0].state),
+    .set_countdown(aligned_fields[0].countdown),
+    .set_echo     (aligned_fields[0].echo)
 );

@@ -422,7 +422,9 @@ module kor_plink_tb_channel
         beat <= '0;
       end
     end
-    if (start_timer == 8'd1 && tx_live) begin
+    // A TX that goes back to Ready after its last countdown set sends a marker where beat 0
+    // would be, and that is no flit mode entry
+    if (start_timer == 8'd1 && tracked) begin
       mode_entries <= mode_entries + 1;
       mode_cycle   <= cycle;
     end

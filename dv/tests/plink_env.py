@@ -281,6 +281,8 @@ class TrainingSet:
     state: int
     countdown: int
     cold: bool
+    epoch: int = 0
+    echo: int = 0
 
 
 def set_fields(word: int) -> TrainingSet | None:
@@ -290,7 +292,8 @@ def set_fields(word: int) -> TrainingSet | None:
     state = word >> 16 & 7
     if word >> 32 & 0xFF != check or not TS_TRAINING <= state <= TS_COUNTDOWN:
         return None
-    return TrainingSet(0, state, word >> 20 & 0xF, bool(word >> 19 & 1))
+    return TrainingSet(0, state, word >> 20 & 0xF, bool(word >> 19 & 1), word >> 4 & 3,
+                       word >> 6 & 3)
 
 
 class SetWatch:

@@ -24,7 +24,7 @@ PLINK_RUNS := plink_fair plink_regs plink_stale plink_fairloss plink_pl1 plink_r
 
 # Runs that fail on the current design for a fault in the design, reported by the summary
 # without failing it
-PLINK_KNOWN_FAIL := plink_countlong
+PLINK_KNOWN_FAIL :=
 
 plink_bringup_MODULE := test_plink_link
 plink_bringup_FILTER := test_bring_up

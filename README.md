@@ -277,7 +277,6 @@ The figures come from two `kor_plink` instances joined by the testbench's channe
 - Package link: synthesis, timing at 400 MHz, layout, equivalence, gate-level runs, formal proofs and mutants have not been run on `kor_plink`, so it has no measured slack, area or cell count, and `make synth`, `make pnr`, `make equiv`, `make gls`, `make formal` and `make mutants` do not take it. Its units were written for 2,500 ps stages, but no path has been timed.
 - Package link: the receive buffers keep their 15-bit slot records in a second register file beside each cell buffer, so the block needs 80 register-file tiles where the architecture counted 76, and its fallback to one-port banks has not been tried.
 - Package link: `make coverage` measures lines and branches only. The package link has no list of cover points of its own, and the `cp_` points in its register checker are collected but not checked. Verilator 5.052 does not count an `if` arm whose body is only a `return`, so 7 such arms in the package and in the retry RX read as missed although the tests take them. The fairness runs are left out of the coverage step for its run time.
-- Package link: at channel delays of 18 cycles or more, a second retrain command written on one side while the partner counts down leaves the link down, the two sides restarting each other once a round trip. With the retrain taking effect 2 to 12 cycles after word 0 of the partner's countdown-7 set it hangs at delays of 18 to 21 cycles, and from 2 cycles before that word at delays of 22 and 23 cycles. The run plink_countlong shows it and is listed among the known failures.
 - Package link: the flit log checker of the reference model infers warm retrains and the flits lost around them from gaps in the log and from later acks, because the channel cannot see a receiver's state.
 - Package link: the protocol models leave out data in the B to A direction, a third class, several slots per flit, more than one flit in flight each way, training, timer values and more than one retrain or reset per run (`doc/protocol_models.rst`).
 - Package link: with random cells of 64 to 1,518 bytes one cell port alone can fill only about 96% of its beats, so the one-port utilization target is met with about one point of margin (95.99%).

@@ -498,9 +498,36 @@ async def lose_with_replays(env: PlinkEnv, every_replay: bool) -> int:
     return seq
 
 
+def last_request_cycle(env: PlinkEnv, side: str) -> int:
+    """Cycle of the last flit of one side that carried a new request, or -1."""
+    last_cycle, last = -1, None
+    for record in flit_lines(env):
+        if record.side != side.upper():
+            continue
+        request = record.header.req0
+        if request.valid and request.number != last:
+            last_cycle, last = record.cycle, request.number
+    return last_cycle
+
+
+async def requests_settle(env: PlinkEnv, side: str, quiet: int) -> None:
+    """Wait until a side has made no new request for quiet cycles."""
+    begin = env.cycle()
+    while env.cycle() - max(last_request_cycle(env, side), begin) < quiet:
+        assert env.cycle() - begin < 20000, f"{side.upper()} kept making requests"
+        await ClockCycles(env.dut.clk, 32)
+
+
 async def rerequest_gap(env: PlinkEnv, bus_b: Bus, timeout: int) -> None:
     """Lose a flit and its first replay, and time B's second request for it."""
+    effective = max(timeout, 1)
     await set_timeouts(env, bus_b, request=timeout)
+    # REQ_TIMEOUTS also counts the marks of flits still missing from an earlier step, such as
+    # those lost when A was disabled, so we start only once B has nothing left to ask for. A
+    # missing flit is asked for again within three timer ticks, so a quiet spell longer than
+    # that shows that no mark is left. The extra 64 cycles cover the request latency and the
+    # channel delay before a flit reaches the log.
+    await requests_settle(env, "b", 3 * max(effective // 2, 1) + 64)
     before = await bus_b.read(reg("REQ_TIMEOUTS"))
     since = env.cycle()
     seq = await lose_with_replays(env, every_replay=False)
@@ -508,7 +535,6 @@ async def rerequest_gap(env: PlinkEnv, bus_b: Bus, timeout: int) -> None:
     cycles = await requests_for(env, "b", seq, since)
     assert len(cycles) >= 2, f"seq {seq} requested at {cycles} with REQUEST_TIMEOUT {timeout}"
     gap = cycles[1] - cycles[0]
-    effective = max(timeout, 1)
     low = effective - 3
     high = 3 * max(effective // 2, 1) + 8
     figure(env, f"rerequest_gap_timeout_{timeout}", gap, f"{low}..{high}", low <= gap <= high)

@@ -4,6 +4,7 @@ import random
 
 import cocotb
 from cocotb.triggers import ClockCycles
+from cocotb.utils import get_sim_time
 
 from kor_plink_checker import FlitRecord, check_flit_log, read_flit_log
 from kor_plink_model import (CODEWORD_SYMBOLS, CODEWORDS, CRC_OFFSET, HEADER_BYTES, KIND_DATA,
@@ -987,7 +988,8 @@ def check_lost_run(env: PlinkEnv, first: int, length: int) -> None:
 
 
 async def stale_replay_case(env: PlinkEnv, offset: int) -> tuple:
-    env.start_cycle = env.cycle()
+    # The harness cycle counter is only set once time has begun to run
+    env.start_cycle = env.cycle() if get_sim_time() else 0
     await env.reset()
     await env.write("b", RETRAIN_LIMIT, 0xFFFF)
     await env.wait_link_up(timeout=LINK_UP_TIMEOUT)

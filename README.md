@@ -253,8 +253,8 @@ The figures come from two `kor_plink` instances joined by the testbench's channe
 | Reset to link up, 16-cycle channel | | 136 to 152 cycles | `make -C dv plink_training` |
 | FEC decoder testbench: every single-byte error at each of the 320 positions, all 255 values at 28 positions, 1,000 double errors against reedsolo, 57-bit bursts at all 640 offsets of every lane and shorter bursts across beat and flit ends | every flit as reedsolo decodes it | 13,161 flits, 0 errors, 0 disagreements with reedsolo | `make -C dv unit_plink_fec` |
 | Protocol models (Murphi) | no error or deadlock | 5 runs pass, the longest 72 s | `make -C model plink` |
-| Top-level tests of the package link | every test passes | 57 tests in 33 runs pass | `make test` |
-| Line and branch coverage of the `kor_plink` RTL over its top-level runs under Verilator | at least 90% each | 99.9% of lines (685 of 686), 96.0% of branches (363 of 378) of the `rtl/kor_plink*` files, checkers and elaboration-time functions excluded (`dv/plink_coverage_waivers.txt`), the fairness runs and the runs of other builds or tops left out | `make coverage` |
+| Top-level tests of the package link | every test passes | 61 tests in 36 runs pass | `make test` |
+| Line and branch coverage of the `kor_plink` RTL over its top-level runs under Verilator | at least 90% each | 99.9% of lines (716 of 717), 96.1% of branches (371 of 386) of the `rtl/kor_plink*` files, checkers and elaboration-time functions excluded (`dv/plink_coverage_waivers.txt`), the fairness runs and the runs of other builds or tops left out | `make coverage` |
 
 ## Known issues
 
@@ -282,6 +282,7 @@ The figures come from two `kor_plink` instances joined by the testbench's channe
 - Package link: the receive buffers keep their 15-bit slot records in a second register file beside each cell buffer, so the block needs 80 register-file tiles where the architecture counted 76, and its fallback to one-port banks has not been tried.
 - Package link: `make coverage` measures lines and branches only. The package link has no list of cover points of its own, and the `cp_` points in its register checker are collected but not checked. Verilator 5.052 does not count an `if` arm whose body is only a `return`, so 7 such arms in the package and in the retry RX read as missed although the tests take them. The fairness runs are left out of the coverage step for its run time.
 - Package link: `make -C dv plink_isolation` checks that cell 1 and control behind a lost flit are delivered before its replay, but it does not measure the delay that the replays sent ahead of them add, which the target bounds at 4 cycles a replay.
+- Package link: the training epoch is 2 bits wide, so a partner that restarts four times while our receiver reads none of its sets would look unchanged. No run has shown it.
 - Package link: the flit log checker of the reference model infers warm retrains and the flits lost around them from gaps in the log and from later acks, because the channel cannot see a receiver's state.
 - Package link: the protocol models leave out data in the B to A direction, a third class, several slots per flit, more than one flit in flight each way, training, timer values and more than one retrain or reset per run (`doc/protocol_models.rst`).
 - Package link: with random cells of 64 to 1,518 bytes one cell port alone can fill only about 96% of its beats, so the one-port utilization target is met with about one point of margin (95.99%).

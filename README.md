@@ -73,7 +73,7 @@ All simulation figures come from two adapters joined by a 16-cycle channel model
 | Top-level tests of the adapter | every test passes | 89 tests in 59 runs pass | `make test` |
 | Line and branch coverage of the RTL, all 89 tests under Verilator | at least 90% each | 97.9% of lines, 97.6% of branches | `make coverage` |
 | Cover points of the test plan (`dv/README.rst`) | every one hit | 179 of 179, none excluded | `make coverage` |
-| Formal proofs of the adapter (SymbiYosys, unbounded), each property also a concurrent assertion in simulation | | 26 of 26 tasks pass (the 4 `sideband_reset` tasks of the row 10 mutant proof were run on their own) | `make formal` |
+| Formal proofs of the adapter (SymbiYosys, unbounded), each property also a concurrent assertion in simulation | | 26 of 26 tasks pass, 4 of them the proof of mutant row 10 | `make formal` |
 | RTL mutants of the adapter (rows 1 to 34, 31 rows) | every row killed or waived | 30 killed, 1 proved equivalent (row 10, `dv/mutants/README.rst`) | `make mutants` |
 | Protocol models (Murphi) | no error or deadlock | 7 runs pass, the longest 121 s | `make model` |
 | Synthesis, ASAP7 slow corner, 2,500 ps, default build | no negative slack | +236 ps (ideal clock, no placement), 252,150 cells, 51,144 flops, 44,830 um2 with the macros | `make synth-default` |

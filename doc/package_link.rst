@@ -549,8 +549,10 @@ A set is four 160-bit words on every lane.
      - Set index, 0 to 15, the same on all lanes of one set
    * - [5:4]
      - epoch
-     - The sender's training epoch, 0 in the first training after reset and counted up
-       modulo 4 at every entry to Training
+     - The sender's training epoch, counted up modulo 4 at every entry to Training. The count
+       takes effect from the second set after reset or after a re-enable (the first carries 3
+       after reset and the previous epoch after a re-enable), so the first training after reset
+       has epoch 0
    * - [7:6]
      - echo
      - The partner's epoch as last read, latched at the countdown start in countdown sets

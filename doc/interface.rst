@@ -751,6 +751,8 @@ Word    Bits      Field
 1       31:14     Failed mask the sender's RX asks of the partner's TX (18 bits,
                   partner TX numbering)
 1       39:32     Countdown value, 7 down to 0 in COUNTDOWN sets, else 0
+2       1:0       Epoch, the sender's training count modulo 4 (see below)
+2       3:2       Echo, the partner's epoch that the sender answers
 3       39:32     CRC-8 check byte
 ======  ========  ===========================================================
 
@@ -792,20 +794,32 @@ management acknowledgement is needed for a width chosen at training, because
 the link is not running then. When neither half has 8 healthy lanes, or when
 the 16-lane build has any failed lane, the link goes down.
 
-The partner counts as ready once we have received 4 good sets from it in state
-READY or COUNTDOWN with no good TRAIN set among them. A good TRAIN set starts
-the count again, while a set with a bad check byte neither counts nor resets
-it. When our RX is trained and the partner is ready, our TX sends 8 COUNTDOWN
-sets, with countdown values 7 to 0 and the same mask and width. The TX uses the
-mask and width that the partner's READY sets ask for. Flit 0 is handed off in
+Every training has an epoch. It is 0 in the first training after reset and
+one more, modulo 4, at every later entry to training, and every set of a
+training carries it. A return to READY sets (below) is not an entry to
+training. The echo of a TRAIN or READY set is the epoch of the last good set
+our RX read from the partner. The echo of a COUNTDOWN set is the partner's
+epoch that made the partner ready, and it is kept through the countdown and
+flit mode until the next training or return to READY.
+
+The partner counts as ready once we have received 4 good sets from it in a
+row in state READY or COUNTDOWN that echo our epoch and carry the same epoch.
+Any other good set, a TRAIN set or one with another echo or epoch, starts the
+count again, and the set that changes the epoch counts as the first of a new
+run if it qualifies. A set with a bad check byte neither counts nor resets
+the count. When our RX is trained and the partner is ready, our TX sends 8
+COUNTDOWN sets, with countdown values 7 to 0 and the same mask and width. The
+TX uses the mask and width that the partner's READY sets ask for. Flit 0 is handed off in
 the cycle in which word 3 of the set with countdown value 0 is presented for
 sending, so beat 0 of flit 0 follows that word directly on every lane, and both
 flit counters count from 0 at that flit.
 
 The partner's RX does not need the last sets of the countdown. It arms its
-flit start from the first good COUNTDOWN set it receives with a countdown value
-``k`` from 1 to 7. A good TRAIN or READY set received after it disarms the flit
-start until the next such COUNTDOWN set. If the arming set has index ``s``, its
+flit start from the first good COUNTDOWN set it receives that echoes its own
+epoch and has a countdown value ``k`` from 1 to 7. A COUNTDOWN set with another
+echo answers an earlier training of the receiver and never arms it. A good
+TRAIN or READY set received after the arming set disarms the flit start until
+the next such COUNTDOWN set. If the arming set has index ``s``, its
 flit 0 starts at word 0 of the set position with index ``(s + k + 1) mod 16``,
 which is the word after the set with value 0. For example, a set with index 14
 and value 3 places flit 0 at the position of index 2. Each direction enters
@@ -815,11 +829,23 @@ TX and its RX are in flit mode. With a 16-cycle channel the link comes up about
 of use until a reset of the adapter whose RX failed it, and its TX lane sends
 the copy of logical lane 0.
 
-A good TRAIN set received while our TX counts down or is in flit mode and our
-RX is not yet in flit mode shows that the partner has restarted. Our TX then
+A good set whose epoch differs from the echo of our countdown, received while
+our TX counts down or is in flit mode and our RX is not yet in flit mode, shows
+that the partner has restarted and will not use our countdown. Our TX then
 goes back to READY sets at its next set or flit boundary, while our RX stays
 trained, so that the partner can train again and both ends count down anew.
-This is not counted as a retrain.
+This is not counted as a retrain and keeps our epoch.
+
+These rules end every chase of restarts. A receiver enters flit mode only on a
+countdown that answers its current training, so it never follows a countdown
+that the partner started before it saw a restart, at any channel delay. A
+restart voids every countdown sent before it. The partner ignores them, and
+their sender goes back to READY sets without a restart of its own, so a restart
+causes at most one restart of the partner (the retrain on training sets seen in
+flit mode) and none after that. The epoch has 2 bits, so a countdown that
+answers a training four epochs back cannot be told from one that answers the
+current training. That needs four restarts of one side between a set it sends
+and the partner's answer to that set.
 
 If flit mode is not reached within 8192 cycles of entering training, training
 starts again. This counts as a retrain, while the first training after reset or
@@ -918,15 +944,21 @@ took, or when it has taken none since the last training. Repeats of a request
 that is pending at A or already applied are ignored.
 
 Let ``F`` be the number of the next flit A's TX will hand off when it takes a
-request. If ``(N - F) mod 65536`` is below 32768 the request is in time, and A
-switches its TX map at flit ``N``, so flit ``N`` is the first flit on the new
-map at both ends. Otherwise the request is late. A request is late when every
-copy sent before A's TX reached flit ``N`` was lost, and A then takes the first
-copy that gets through after it.
+request. It is also the first flit whose link record carries the request's
+acknowledgement (see below). A's TX map is ready 7 cycles after A takes a
+request, so a switch at flit ``F`` or ``F + 1`` cannot always be met. If
+``(N - F) mod 65536`` is at least 2 and below 32768 the request is in time, and
+A switches its TX map at flit ``N``, so flit ``N`` is the first flit on the new
+map at both ends. Otherwise the request is late. A request is late when it
+comes with its switch flit fewer than 2 flits ahead, as with a small ``LEAD``,
+or when every copy sent before A's TX reached flit ``N`` was lost and A takes
+the first copy that gets through after it.
 
-* A late request of the same width is applied at A's next flit boundary, and
-  A's TX rewinds in the hand-off cycle of that flit as at flit ``N``. The flits
-  sent on mismatched maps fail their checks at B and are replayed.
+* A late request of the same width is applied at flit ``F + 2`` at full width
+  and at flit ``F + 1`` at half width, the first flits for which the TX map is
+  always ready. A's TX rewinds in the hand-off cycle of that flit as at flit
+  ``N``. The flits sent on mismatched maps fail their checks at B and are
+  replayed.
 * A late request that changes the width would leave the two ends framing flits
   of different lengths. A starts a retrain at once instead, and training brings
   the link up with the requested mask and width.
@@ -953,7 +985,7 @@ from then on is rejected, but B's rejected-flit count stays held (see Retrain).
 A's count is not held. A had handed off flit 1000 before B decided, so fewer
 than 70 flit times pass from the decision until A hands off flit 1070, and A
 rejects fewer than 70 flits in a row. The first copy A accepts is late, A
-switches at its next flit boundary and rewinds, and traffic runs on the spare
+switches two flits after it and rewinds, and traffic runs on the spare
 with no retrain. Its acknowledgement reaches B in the next link records, and B
 stops sending the request. With the default ``RETRAIN_LIMIT`` of 32, A would
 start a warm retrain instead, and training would bring the link up with the

@@ -641,7 +641,7 @@ The TX rewinds, and resends from the flit given, in these cases.
 +------------------------------------------------+------------------------------+
 | Map change on the TX side, at the switch flit  | ``oldest``                   |
 | or, for a late request of the same width, at   |                              |
-| the next flit boundary                         |                              |
+| the flit where A applies it                    |                              |
 +------------------------------------------------+------------------------------+
 | End of a warm retrain                          | ``oldest``                   |
 +------------------------------------------------+------------------------------+

@@ -277,8 +277,8 @@ Writing the models made us settle these rules.
   pending or applied is ignored. From the time it takes a request, A sends the
   map acknowledgement in every record until the next training.
 * B keeps sending its request after the switch flit, and every copy sent after
-  it reaches A as late. A request that A takes late is applied at A's next flit
-  boundary with a rewind, exactly as a late request always was.
+  it reaches A as late. A request that A takes late is applied at a later flit
+  boundary of A with a rewind, in the model at the next one.
 * The map acknowledgement ends the request and the hold from any record that B
   can read, so also from a rejected flit whose link record passes. The hold
   after the switch flit counts the flits B receives, accepted or not.

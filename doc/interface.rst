@@ -1055,7 +1055,10 @@ Neither the wait nor the switch is then cut short by a retrain. The bound of 64
 flits (256 cycles at full width) is two round trips of 128 cycles, enough for a
 request that A takes late to be applied and acknowledged. Once the hold ends,
 ``RETRAIN_LIMIT`` consecutive rejected flits start a warm retrain as usual, so a
-request that is never answered still ends in a retrain.
+request that is never answered still ends in a retrain. A late request is
+acknowledged from flit ``F`` on but applied only at ``F + 2`` (``F + 1`` at half
+width), so B can reject flits on the old map after its hold has ended, and with
+a ``RETRAIN_LIMIT`` below 3 a late switch can end in a warm retrain.
 
 A retrain caused by a protocol error trains cold, so that both sides flush and
 the state that caused the error cannot cause it again after training.

@@ -2,7 +2,9 @@
 // A free-running word counter paces both directions. The TX sends training sets until our RX
 // is trained and the partner reports ready, then counts down 8 sets and hands off flit 0 so
 // that its first beat follows the last set word. The RX trains the lanes, reads the partner's
-// sets on one good lane and enters flit mode on the word its countdown names.
+// sets on one good lane and enters flit mode on the word its countdown names. Every training
+// has a 2-bit epoch, and our sets echo the partner's, so that neither side follows a countdown
+// that answers an earlier training of its own.
 
 module kor_link_ctrl #(
     parameter int unsigned NumLanes  = 18,
@@ -115,6 +117,15 @@ module kor_link_ctrl #(
       if (!enable_q || restart_now || link_ready || rx_state_q == RxDown) train_timer_q <= '0;
       else if (!timeout) train_timer_q <= train_timer_q + 1'b1;
     end
+  end
+
+  // Training epoch
+  // Reset leaves 3 here, so the first restart after reset starts epoch 0
+  logic [1:0] epoch_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) epoch_q <= '1;
+    else if (restart_now) epoch_q <= epoch_q + 1'b1;
   end
 
   // Training sets seen in flit mode
@@ -271,13 +282,15 @@ module kor_link_ctrl #(
   end
 
   // Partner sets
-  logic       partner_request;
-  logic       partner_ready;
-  logic       partner_cold;
-  logic       partner_half;
-  lane_mask_t partner_mask;
-  logic       partner_train;
-  logic       rx_start;
+  logic             partner_request;
+  logic             partner_ready;
+  logic             partner_cold;
+  logic             partner_half;
+  lane_mask_t       partner_mask;
+  logic             partner_valid;
+  logic       [1:0] partner_epoch;
+  logic       [1:0] ready_epoch;
+  logic             rx_start;
 
   kor_ts_reader #(
       .NumLanes(NumLanes)
@@ -289,12 +302,15 @@ module kor_link_ctrl #(
       .train_good     (train_good),
       .data           (lanes.data),
       .position       (rx_position_q),
+      .epoch          (epoch_q),
       .partner_request(partner_request),
       .partner_ready  (partner_ready),
       .partner_cold   (partner_cold),
       .partner_half   (partner_half),
       .partner_mask   (partner_mask),
-      .partner_train  (partner_train),
+      .partner_valid  (partner_valid),
+      .partner_epoch  (partner_epoch),
+      .ready_epoch    (ready_epoch),
       .flit_start     (rx_start)
   );
 
@@ -512,6 +528,8 @@ module kor_link_ctrl #(
   logic                           ts_half_q;
   lane_mask_t                     ts_mask_q;
   logic        [             7:0] ts_countdown_q;
+  logic        [             1:0] ts_echo_q;
+  logic        [             1:0] ts_epoch;
   logic                           tx_training_q;
   logic                           cold_q;
   logic                           countdown_start;
@@ -525,10 +543,13 @@ module kor_link_ctrl #(
 
   assign rx_ready = rx_state_q == RxTrained || rx_state_q == RxFlit;
 
+  // The sets sent before the first restart after an enable already carry its epoch
+  assign ts_epoch = tx_state_q == TxOff ? epoch_q + 1'b1 : epoch_q;
+
   // Partner restart seen while our TX counts down
-  // A TRAIN set after the partner was ready means that it restarted and needs our sets to train
-  // again. Our TX goes back to READY sets and our RX stays trained, because a restart of ours
-  // could meet the partner's next countdown and start it over.
+  // A set with another epoch than the one our countdown echoes means that the partner restarted
+  // and will never use our countdown. Our TX goes back to READY sets and our RX stays trained,
+  // because a restart of ours could meet the partner's next countdown and start it over.
   logic resend_pending_q;
   logic tx_resend;
 
@@ -539,7 +560,8 @@ module kor_link_ctrl #(
       resend_pending_q <= 1'b0;
     end else if (!enable_q || restart_now || down_now || tx_resend || rx_state_q != RxTrained) begin
       resend_pending_q <= 1'b0;
-    end else if (partner_train && (tx_state_q == TxCountdown || tx_state_q == TxFlit)) begin
+    end else if (partner_valid && partner_epoch != ts_echo_q &&
+                 (tx_state_q == TxCountdown || tx_state_q == TxFlit)) begin
       resend_pending_q <= 1'b1;
     end
   end
@@ -559,6 +581,7 @@ module kor_link_ctrl #(
       ts_half_q        <= 1'b0;
       ts_mask_q        <= '0;
       ts_countdown_q   <= '0;
+      ts_echo_q        <= '0;
       tx_gap_q         <= 1'b0;
       tx_training_q    <= 1'b1;
       tx_count_q       <= '0;
@@ -600,10 +623,18 @@ module kor_link_ctrl #(
       end
 
       // Set fields for the next set
+      // A countdown echoes the partner epoch that made the partner ready, and keeps it through
+      // flit mode, because a partner restart is told from that echo until we leave.
       if (word_last) begin
         ts_cold_q <= cold_q;
         ts_mask_q <= rx_target_mask_q;
         ts_half_q <= rx_target_half_q;
+        if (countdown_start) begin
+          ts_echo_q <= ready_epoch;
+        end else if (!(tx_state_q == TxCountdown || tx_state_q == TxFlit) || restart_now ||
+                     down_now || tx_resend) begin
+          ts_echo_q <= partner_epoch;
+        end
         if (countdown_start) begin
           ts_state_q     <= TsCountdown;
           ts_countdown_q <= 8'(TsCountdownSets - 1);
@@ -676,6 +707,8 @@ module kor_link_ctrl #(
       .half     (ts_half_q),
       .mask     (ts_mask_q),
       .countdown(ts_countdown_q),
+      .epoch    (ts_epoch),
+      .echo     (ts_echo_q),
       .pattern  (map.tx_pattern)
   );
 

@@ -13,6 +13,8 @@ module kor_ts_gen #(
     input  logic                               half,
     input  kor_pkg::lane_mask_t                mask,
     input  logic                [         7:0] countdown,
+    input  logic                [         1:0] epoch,
+    input  logic                [         1:0] echo,
     output kor_pkg::lane_word_t [NumLanes-1:0] pattern
 );
 
@@ -30,16 +32,21 @@ module kor_ts_gen #(
     return {count, set_mask, 1'b0, set_half, set_cold, set_state, 3'b000, id};
   endfunction
 
-  function automatic logic [ContentBits-1:0] content(input lane_word_t first,
-                                                     input lane_word_t second);
-    return {32'h0, 40'h0, second, first};
+  function automatic lane_word_t word2(input logic [1:0] set_epoch, input logic [1:0] set_echo);
+    return {36'h0, set_echo, set_epoch};
+  endfunction
+
+  function automatic logic [ContentBits-1:0] content(
+      input lane_word_t first, input lane_word_t second, input lane_word_t third);
+    return {32'h0, third, second, first};
   endfunction
 
   // Check byte of lane ID 0, ready by word 3
   logic [7:0] check_q;
 
   always_ff @(posedge clk) begin
-    check_q <= crc8_share(content(word0(set_index), word1('0, state, cold, half, mask, countdown)));
+    check_q <= crc8_share(content(word0(set_index), word1('0, state, cold, half, mask, countdown),
+                                  word2(epoch, echo)));
   end
 
   // Lane words
@@ -47,11 +54,11 @@ module kor_ts_gen #(
     for (int p = 0; p < NumLanes; p++) begin
       logic [7:0] id_term;
       id_term = crc8_share(content('0, word1(lane_index_t'(p), ts_state_e'(3'd0), 1'b0, 1'b0, '0,
-                                             8'h00))) ^ crc8_share('0);
+                                             8'h00), '0)) ^ crc8_share('0);
       unique case (word_pos)
         2'd0: pattern[p] = word0(set_index);
         2'd1: pattern[p] = word1(lane_index_t'(p), state, cold, half, mask, countdown);
-        2'd2: pattern[p] = '0;
+        2'd2: pattern[p] = word2(epoch, echo);
         default: pattern[p] = {check_q ^ id_term, 32'h0};
       endcase
     end

@@ -1,8 +1,9 @@
 // Reader of the partner's training sets on one good RX lane.
-// The aligned words of the selected lane are gathered into a set and checked like any share.
-// A set that fails moves the reader to the next good lane. A countdown set names the set after
-// which flit 0 starts, and flit_start is raised in the word before it. Any other good set read
-// after it disarms the start, because the partner has left its countdown.
+// The aligned words of the selected lane are gathered into a set and checked like any share, and
+// a set that fails moves the reader to the next good lane. The partner is ready after 4 good
+// READY or COUNTDOWN sets in a row that echo our epoch and carry one epoch of its own. A
+// countdown set that echoes our epoch names the set after which flit 0 starts, and any other
+// good set read after it disarms the start.
 
 module kor_ts_reader #(
     parameter int unsigned NumLanes = 18
@@ -14,12 +15,15 @@ module kor_ts_reader #(
     input  logic                [NumLanes-1:0] train_good,
     input  kor_pkg::lane_word_t [NumLanes-1:0] data,
     input  logic                [         5:0] position,
+    input  logic                [         1:0] epoch,
     output logic                               partner_request,
     output logic                               partner_ready,
     output logic                               partner_cold,
     output logic                               partner_half,
     output kor_pkg::lane_mask_t                partner_mask,
-    output logic                               partner_train,
+    output logic                               partner_valid,
+    output logic                [         1:0] partner_epoch,
+    output logic                [         1:0] ready_epoch,
     output logic                               flit_start
 );
 
@@ -37,7 +41,10 @@ module kor_ts_reader #(
   logic       [               3:0] set_index_q;
   ts_state_e                       partner_state_q;
   logic       [               7:0] partner_countdown_q;
+  logic       [               1:0] partner_echo_q;
   logic       [               2:0] partner_ready_q;
+  logic       [               1:0] ready_epoch_q;
+  logic                            answers_us;
   logic       [      NumLanes-1:0] good_q;
 
   function automatic logic [LaneIndexWidth-1:0] next_good(input lane_mask_t good,
@@ -56,6 +63,10 @@ module kor_ts_reader #(
     end
     return pick;
   endfunction
+
+  // A ready or countdown set that answers our current training
+  assign answers_us = (partner_state_q == TsReady || partner_state_q == TsCountdown) &&
+      partner_echo_q == epoch;
 
   always_comb begin
     logic [ShareBytes*8-1:0] content;
@@ -88,7 +99,10 @@ module kor_ts_reader #(
       partner_half        <= 1'b0;
       partner_mask        <= '0;
       partner_countdown_q <= '0;
+      partner_epoch       <= '0;
+      partner_echo_q      <= '0;
       partner_ready_q     <= '0;
+      ready_epoch_q       <= '0;
       good_q              <= '0;
     end else begin
       select_position_q <= position;
@@ -105,6 +119,8 @@ module kor_ts_reader #(
           partner_half        <= capture_q[1][12];
           partner_mask        <= capture_q[1][31:14];
           partner_countdown_q <= capture_q[1][39:32];
+          partner_epoch       <= capture_q[2][1:0];
+          partner_echo_q      <= capture_q[2][3:2];
         end else begin
           select_q <= next_good(lane_mask_t'(good_q), select_q);
         end
@@ -112,10 +128,13 @@ module kor_ts_reader #(
       if (!reading) begin
         partner_ready_q <= '0;
       end else if (set_valid_q) begin
-        if (partner_state_q == TsReady || partner_state_q == TsCountdown) begin
-          if (partner_ready_q != 3'(ReadySets)) partner_ready_q <= partner_ready_q + 1'b1;
-        end else begin
+        ready_epoch_q <= partner_epoch;
+        if (!answers_us) begin
           partner_ready_q <= '0;
+        end else if (partner_ready_q == '0 || partner_epoch != ready_epoch_q) begin
+          partner_ready_q <= 3'd1;
+        end else if (partner_ready_q != 3'(ReadySets)) begin
+          partner_ready_q <= partner_ready_q + 1'b1;
         end
       end
     end
@@ -134,7 +153,8 @@ module kor_ts_reader #(
     end else if (!reading || (set_valid_q && partner_state_q != TsCountdown)) begin
       start_armed_q <= 1'b0;
     end else if (set_valid_q && !start_armed_q && partner_state_q == TsCountdown &&
-                 partner_countdown_q != 8'd0 && partner_countdown_q < 8'(TsCountdownSets)) begin
+                 partner_echo_q == epoch && partner_countdown_q != 8'd0 &&
+                 partner_countdown_q < 8'(TsCountdownSets)) begin
       start_armed_q <= 1'b1;
       start_index_q <= set_index_q + partner_countdown_q[3:0] + 1'b1;
     end
@@ -142,7 +162,8 @@ module kor_ts_reader #(
 
   assign partner_request = set_valid_q &&
       (partner_state_q == TsReady || partner_state_q == TsCountdown);
+  assign partner_valid = set_valid_q;
   assign partner_ready = partner_ready_q == 3'(ReadySets);
-  assign partner_train = set_valid_q && partner_state_q == TsTrain;
+  assign ready_epoch = ready_epoch_q;
 
 endmodule

@@ -58,7 +58,22 @@ module kor_link_ctrl_checker
     input logic                                  rx_flit_done,
     input logic                                  rx_map_ack_valid,
     input logic        [               3:0]      rx_map_ack_id,
-    input logic                                  protocol_error
+    input logic                                  protocol_error,
+    input logic                                  enable,
+    input logic        [               1:0]      word_pos,
+    input lane_word_t  [      NumLanes-1:0]      tx_pattern,
+    input logic        [               1:0]      epoch,
+    input logic        [               1:0]      echo,
+    input logic                                  tx_off,
+    input logic                                  tx_train,
+    input logic                                  tx_counting,
+    input logic                                  rx_trained,
+    input logic                                  partner_valid,
+    input logic        [               1:0]      partner_epoch,
+    input logic                                  partner_ready,
+    input logic        [               1:0]      ready_epoch,
+    input logic                                  tx_resend,
+    input logic        [              12:0]      train_timer
 );
 
   localparam int unsigned HalfLogical = LogicalLanes / 2;
@@ -173,6 +188,112 @@ module kor_link_ctrl_checker
   link_ready_needs_both :
   assert property (@(posedge clk) disable iff (!rst_n)
       link_ready |-> tx_flit_mode && rx_flit_mode && aligned);
+
+  // Training epoch
+  // One step at every restart, from 0 at the first after reset, and no change in between
+  epoch_first_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) restart && !restarted_q |=> epoch == 2'd0);
+
+  epoch_step :
+  assert property (@(posedge clk) disable iff (!rst_n) restart |=> epoch == 2'($past(
+      epoch
+  ) + 2'd1));
+
+  epoch_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !restart |=> $stable(epoch));
+
+  // Training sets carry the epoch and echo, under a check byte over all four words
+  lane_word_t [NumLanes-1:0][2:0] set_words_q;
+
+  always_ff @(posedge clk) begin
+    if (word_pos != 2'd3) begin
+      for (int p = 0; p < NumLanes; p++) set_words_q[p][word_pos] <= tx_pattern[p];
+    end
+  end
+
+  function automatic logic set_checks_ok(input lane_word_t [NumLanes-1:0][2:0] words,
+                                         input lane_word_t [NumLanes-1:0] last);
+    logic ok;
+    ok = 1'b1;
+    for (int p = 0; p < NumLanes; p++) begin
+      if (crc8_share(
+              {last[p][31:0], words[p][2], words[p][1], words[p][0]}
+          ) != last[p][39:32]) begin
+        ok = 1'b0;
+      end
+    end
+    return ok;
+  endfunction
+
+  set_check_byte :
+  assert property (@(posedge clk) disable iff (!rst_n) word_pos == 2'd3 |-> set_checks_ok(
+      set_words_q, tx_pattern
+  ));
+
+  set_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      word_pos == 2'd2 && !tx_off |-> tx_pattern[0][1:0] == epoch && tx_pattern[0][3:2] == echo);
+
+  // A set sent before the first restart after an enable belongs to the training it starts
+  set_before_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      word_pos == 2'd2 && tx_off ##1 restart |=> epoch == $past(
+      tx_pattern[0][1:0], 2
+  ));
+
+  // Echo of TRAIN and READY sets, from the last good partner set
+  train_echo :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_train && word_pos == 2'd0 |-> echo == $past(
+      partner_epoch
+  ));
+
+  // Echo of the countdown, taken from the sets that made the partner ready and kept until the
+  // TX leaves flit mode or goes back to READY sets
+  countdown_echo :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      tx_counting
+  ) |-> $past(
+      partner_ready
+  ) && echo == $past(
+      ready_epoch
+  ));
+
+  countdown_echo_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_counting && $past(
+      tx_counting
+  ) |-> $stable(
+      echo
+  ));
+
+  // Return to READY sets on a partner set of another epoch than our countdown echoes, and only
+  // then. The timer of the training goes on through the return.
+  logic epoch_changed;
+  logic epoch_changed_q;
+
+  assign epoch_changed = enable && tx_counting && rx_trained && partner_valid &&
+      partner_epoch != echo;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || tx_stop || !tx_counting || !rx_trained) epoch_changed_q <= 1'b0;
+    else if (epoch_changed) epoch_changed_q <= 1'b1;
+  end
+
+  resend_on_epoch_change :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_resend |-> epoch_changed_q);
+
+  epoch_change_resends :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      epoch_changed && !tx_stop |-> ##[1:8] (tx_stop || !rx_trained));
+
+  resend_keeps_timer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_resend && train_timer != '1 |=> train_timer == $past(
+      train_timer
+  ) + 1'b1);
+
+  resend_from_flit :
+  cover property (@(posedge clk) disable iff (!rst_n) tx_resend && tx_flit_mode);
 
   // Hand-off spacing
   handoff_spacing :
@@ -484,5 +605,20 @@ bind kor_link_ctrl kor_link_ctrl_checker #(
     .rx_flit_done     (link.rx_flit_done),
     .rx_map_ack_valid (link.rx_map_ack_valid),
     .rx_map_ack_id    (link.rx_map_ack_id),
-    .protocol_error   (protocol_error)
+    .protocol_error   (protocol_error),
+    .enable           (enable_q),
+    .word_pos         (cycle_q[1:0]),
+    .tx_pattern       (map.tx_pattern),
+    .epoch            (epoch_q),
+    .echo             (ts_echo_q),
+    .tx_off           (tx_state_q == TxOff),
+    .tx_train         (tx_state_q == TxTrain),
+    .tx_counting      (tx_state_q == TxCountdown || tx_state_q == TxFlit),
+    .rx_trained       (rx_state_q == RxTrained),
+    .partner_valid    (partner_valid),
+    .partner_epoch    (partner_epoch),
+    .partner_ready    (partner_ready),
+    .ready_epoch      (ready_epoch),
+    .tx_resend        (tx_resend),
+    .train_timer      (train_timer_q)
 );

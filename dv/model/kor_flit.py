@@ -33,6 +33,7 @@ TS_MARKER = 0xD2D24B7E
 TS_TRAIN = 1
 TS_READY = 2
 TS_COUNTDOWN = 3
+TS_EPOCHS = 4
 
 
 # Content byte positions of each logical lane share
@@ -278,6 +279,8 @@ class TrainingSet:
     half: int = 0
     mask: int = 0
     countdown: int = 0
+    epoch: int = 0
+    echo: int = 0
 
     def words(self) -> list[int]:
         content = bytearray(SHARE_BYTES)
@@ -285,10 +288,12 @@ class TrainingSet:
         word1 = ((self.lane_id & 0x1F) | (self.state & 7) << 8 | (self.cold & 1) << 11
                  | (self.half & 1) << 12 | (self.mask & 0x3FFFF) << 14
                  | (self.countdown & 0xFF) << 32)
+        word2 = (self.epoch & 3) | (self.echo & 3) << 2
         content[0:5] = word0.to_bytes(5, "little")
         content[5:10] = word1.to_bytes(5, "little")
+        content[10:15] = word2.to_bytes(5, "little")
         check = crc8_autosar(bytes(content))
-        return [word0, word1, 0, check << 32]
+        return [word0, word1, word2, check << 32]
 
     @classmethod
     def decode(cls, words: list[int]) -> tuple["TrainingSet", bool]:
@@ -308,4 +313,46 @@ class TrainingSet:
             half=(word1 >> 12) & 1,
             mask=(word1 >> 14) & 0x3FFFF,
             countdown=(word1 >> 32) & 0xFF,
+            epoch=words[2] & 3,
+            echo=(words[2] >> 2) & 3,
         ), good
+
+
+def next_epoch(epoch: int) -> int:
+    return (epoch + 1) % TS_EPOCHS
+
+
+class PartnerReady:
+    """The partner-ready count of one RX, fed with the good sets it reads in order."""
+
+    RUN = 4
+
+    def __init__(self, epoch: int = 0):
+        self.epoch = epoch
+        self.run = 0
+        self.partner_epoch = None
+
+    def restart(self, epoch: int) -> None:
+        self.epoch = epoch
+        self.run = 0
+        self.partner_epoch = None
+
+    def take(self, ts: TrainingSet) -> bool:
+        qualifies = ts.state in (TS_READY, TS_COUNTDOWN) and ts.echo == self.epoch
+        if not qualifies:
+            self.run = 0
+            self.partner_epoch = None
+        elif self.run and ts.epoch == self.partner_epoch:
+            self.run += 1
+        else:
+            self.run = 1
+            self.partner_epoch = ts.epoch
+        return self.ready
+
+    @property
+    def ready(self) -> bool:
+        return self.run >= self.RUN
+
+    def arms(self, ts: TrainingSet) -> bool:
+        """Whether a good set may arm our flit start."""
+        return ts.state == TS_COUNTDOWN and ts.echo == self.epoch and 1 <= ts.countdown <= 7

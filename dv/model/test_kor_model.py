@@ -7,8 +7,9 @@ import pytest
 
 from kor_cells import Realigner, pack_cells, pack_control, packing_efficiency
 from kor_crc import crc8_autosar, crc16_x25, crc32_zlib
-from kor_flit import (KIND_DATA, Flit, LinkRecord, Sideband, SlotDesc, TrainingSet,
-                      content_to_words, decode_content, decode_words, words_to_content)
+from kor_flit import (KIND_DATA, TS_COUNTDOWN, TS_READY, TS_TRAIN, Flit, LinkRecord,
+                      PartnerReady, Sideband, SlotDesc, TrainingSet, content_to_words,
+                      decode_content, decode_words, next_epoch, words_to_content)
 from kor_lanes import (find_flits, gather_flit, half_ok, is_permutation, map_fn, physical_cycles,
                        rx_map)
 from kor_link import RetryRx, RetryTx, RxCredit, TxCredit, weight_shares
@@ -89,6 +90,56 @@ def test_training_set():
     assert words[0] & 0xFFFFFFFF == 0xD2D24B7E
     decoded, good = TrainingSet.decode(words)
     assert good and decoded.lane_id == 17 and decoded.mask == 0x30000 and decoded.countdown == 4
+
+
+def test_training_set_epoch_and_echo():
+    sent = TrainingSet(index=9, lane_id=4, state=2, epoch=2, echo=1)
+    words = sent.words()
+    assert words[2] == 0x6
+    decoded, good = TrainingSet.decode(words)
+    assert good and decoded == sent
+    for epoch in range(4):
+        for echo in range(4):
+            decoded, good = TrainingSet.decode(TrainingSet(epoch=epoch, echo=echo).words())
+            assert good and (decoded.epoch, decoded.echo) == (epoch, echo)
+
+    # The check byte covers word 2
+    for bit in range(4):
+        damaged = list(words)
+        damaged[2] ^= 1 << bit
+        assert not TrainingSet.decode(damaged)[1]
+    assert [next_epoch(epoch) for epoch in range(4)] == [1, 2, 3, 0]
+
+
+def test_partner_ready_count():
+    def ts(state, epoch, echo, countdown=0):
+        return TrainingSet(state=state, epoch=epoch, echo=echo, countdown=countdown)
+
+    count = PartnerReady(epoch=1)
+    assert not any(count.take(ts(TS_READY, 2, 1)) for _ in range(3))
+    assert count.take(ts(TS_COUNTDOWN, 2, 1, 7))
+
+    # A TRAIN set or another echo starts the count again
+    for breaker in (ts(TS_TRAIN, 2, 1), ts(TS_READY, 2, 0)):
+        count.restart(1)
+        for _ in range(3):
+            count.take(ts(TS_READY, 2, 1))
+        assert not count.take(breaker)
+        assert not any(count.take(ts(TS_READY, 2, 1)) for _ in range(3))
+        assert count.take(ts(TS_READY, 2, 1))
+
+    # The set that changes the epoch is the first of a new run
+    count.restart(1)
+    for _ in range(3):
+        count.take(ts(TS_READY, 2, 1))
+    assert not any(count.take(ts(TS_READY, 3, 1)) for _ in range(3))
+    assert count.take(ts(TS_READY, 3, 1)) and count.partner_epoch == 3
+
+    # Only a COUNTDOWN set that echoes our epoch arms the flit start, with a value of 1 to 7
+    assert count.arms(ts(TS_COUNTDOWN, 3, 1, 5))
+    assert not count.arms(ts(TS_COUNTDOWN, 3, 0, 5))
+    assert not count.arms(ts(TS_COUNTDOWN, 3, 1, 0))
+    assert not count.arms(ts(TS_READY, 3, 1))
 
 
 def test_map_function():
@@ -256,7 +307,7 @@ def test_specification_worked_example():
 
 
 def test_specification_training_example():
-    words = TrainingSet(index=5, lane_id=3, state=1, cold=1).words()
+    words = TrainingSet(index=5, lane_id=3, state=1, cold=1, epoch=0, echo=0).words()
     assert words == [0x05D2D24B7E, 0x0000000903, 0, 0xCC00000000]
 
 

@@ -15,7 +15,7 @@ RTL_LISTS := $(ROOT)/rtl/kor_d2d_adapter.f $(ROOT)/rtl/kor_checkers.f
 
 # Runs: name, test module, test name filter, top parameters, environment. The longest runs
 # come first so that they start first under make -j.
-RUNS := fair11 fair31 fair14 fair72 fair255 resetfair fairness countdown countdown2 countdownlong models rewind review5 roundtrip \
+RUNS := fair11 fair31 fair14 fair72 fair255 resetfair fairness countdownlong countdown countdown2 models rewind review5 roundtrip \
 	switchflit reset repair flips \
 	util65 halfwidth repair2 twolanes review6 review2 review3 utilrand halfrandom starved review4 \
 	naks decidedmask retrain reset2 repairtime review1 ctrllength regcollide regirq linkdown errors latency \
@@ -95,7 +95,7 @@ countdown_FILTER := test_second_retrain_command_early
 countdown2_MODULE := test_replay
 countdown2_FILTER := test_second_retrain_command_with_ends
 countdownlong_MODULE := test_replay
-countdownlong_FILTER := test_second_retrain_command_at_long
+countdownlong_FILTER := test_second_retrain_command_to_[ab]_at_long|test_second_retrain_command_through
 reset2_MODULE := test_replay
 reset2_FILTER := test_reset_a_with
 fair11_MODULE := test_arbitration

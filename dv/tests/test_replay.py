@@ -552,14 +552,14 @@ def next_script_start(bench: Bench) -> int:
     return now + 8 + (-(now + 8)) % 64
 
 
-async def reset_apart(bench: Bench, later: int) -> None:
+async def reset_apart(bench: Bench, later: int, cycles: int = 8) -> None:
     """Reset both sides and release B's reset a few cycles after A's, so that the two ends
     keep their set and flit boundaries on different cycles."""
     dut = bench.dut
     await RisingEdge(dut.clk)
     for name in ("a", "b"):
         bench.sides[name].reset.value = 0
-    await ClockCycles(dut.clk, 8)
+    await ClockCycles(dut.clk, cycles)
     await FallingEdge(dut.clk)
     bench.sides["a"].reset.value = 1
     for _ in range(later):
@@ -629,9 +629,153 @@ async def test_second_retrain_command_with_ends_apart(dut):
     await second_command_sweep(dut, 513, "b", 2)
 
 
+LONG_DELAYS = (32, 40, 48, 56, 64)
+LONG_OFFSETS = range(32)
+
+
+def long_relink_limit(delay: int) -> int:
+    """A bring-up from reset at a 16-cycle channel takes at most about 190 cycles, three
+    crossings and 142 cycles. After the second command the partner needs one more crossing
+    and up to 20 cycles to see the restart and act, and the STATUS polls add about 12. A
+    restart causes at most one restart of the partner, which is inside this training, so
+    4 * delay + 200 leaves 26 cycles of margin and no room for a second round trip."""
+    return 4 * delay + 200
+
+
+async def poll_relink(bench: Bench, start: int, limit: int):
+    """Cycles from start until both sides read link up in flit mode, or None after limit,
+    with the last STATUS values."""
+    dut = bench.dut
+    while True:
+        states = [await bench.read(name, regs.STATUS) for name in ("a", "b")]
+        if all(state & regs.STATUS_LINK_UP and state & 7 == regs.STATE_FLIT for state in states):
+            return int(dut.cycle.value) - start, states
+        if int(dut.cycle.value) - start > limit:
+            return None, states
+
+
+async def long_channel_start(bench: Bench, side: str, later: int, delay: int):
+    """Reset both ends over the given channel, start traffic, and find how long after a
+    single command the side reads COUNTDOWN."""
+    dut = bench.dut
+    for direction in ("ab", "ba"):
+        bench.channel(direction, delay=delay)
+
+    # The reset outlasts the channel, because training sets still in flight from before it
+    # can hold an RX trained on their word positions until the training timeout
+    await reset_apart(bench, later, delay + 8)
+    await bench.wait_link_up()
+    bench.protect_from_now()
+    flags = saturate_all(bench)
+    await ClockCycles(dut.clk, 300)
+
+    first = next_script_start(bench)
+    seen = await command_script(bench, side, first, None, first_side=side)
+    assert seen is not None, f"delay {delay}: {side.upper()} never read COUNTDOWN"
+    single, states = await poll_relink(bench, first, long_relink_limit(delay))
+    assert single is not None, (f"delay {delay}: link not up {long_relink_limit(delay)} cycles "
+                                f"after one command, STATUS {[hex(state) for state in states]}")
+    return flags, seen - first, single
+
+
+async def long_channel_sweep(dut, seed: int, side: str, later: int, delays=LONG_DELAYS,
+                             offsets=LONG_OFFSETS) -> None:
+    bench = Bench(dut, seed=seed)
+    commanded = 0 if side == "a" else 1
+    failures = []
+    cases = 0
+    for delay in delays:
+        limit = long_relink_limit(delay)
+        flags, lead, single = await long_channel_start(bench, side, later, delay)
+        relinks = []
+        for offset in offsets:
+            cases += 1
+            await ClockCycles(dut.clk, 64)
+            for name in ("a", "b"):
+                await bench.write(name, regs.RETRAINS, 0)
+            first = next_script_start(bench)
+            second = first + lead + offset
+            what = (f"delay {delay}, second command to {side.upper()} {offset} cycles after "
+                    "its first COUNTDOWN read")
+            seen = await command_script(bench, side, first, second, first_side=side)
+            if second - 2 >= first + lead:
+                assert seen == first + lead, f"{what}: COUNTDOWN read at {seen} this time"
+            else:
+                assert seen is None, f"{what}: COUNTDOWN read early, at {seen - first}"
+            relink, states = await poll_relink(bench, second, limit)
+            retrains = [await bench.read(name, regs.RETRAINS) for name in ("a", "b")]
+
+            # A livelocked pair is reset, and the sweep goes on so that every failing case is
+            # listed. Cells in flight at that reset may be lost.
+            if relink is None:
+                failures.append(f"{what}: link not up {limit} cycles after the second command, "
+                                f"STATUS {[hex(state) for state in states]}, RETRAINS {retrains}")
+                stop(flags)
+                bench.allow_losses()
+                flags, lead, _ = await long_channel_start(bench, side, later, delay)
+                continue
+
+            # Two own commands, one follow of the first and at most one of the second
+            partner = retrains[1 - commanded]
+            if retrains[commanded] != 2 or not 1 <= partner <= 2:
+                failures.append(f"{what}: RETRAINS {retrains}")
+            relinks.append((offset, relink, retrains))
+        dut._log.info("delay %d: %s reads COUNTDOWN %d cycles after its command, link up %d "
+                      "cycles after one command; after a second command (offset, cycles, "
+                      "RETRAINS) %s", delay, side.upper(), lead, single, relinks)
+
+        await ClockCycles(dut.clk, 500)
+        stop(flags)
+        await bench.drain(timeout=40000)
+        bench.check()
+        for name in ("a", "b"):
+            assert await bench.read(name, regs.DROPPED) == 0, f"delay {delay}: {name} dropped"
+    assert not failures, f"{len(failures)} of {cases} cases failed:\n" + "\n".join(failures)
+
+
+# The two ends' set boundaries are a cycle apart, the commanded side's a cycle later, where a
+# second command from 8 cycles into the countdown kept the old design restarting
 @cocotb.test()
-async def test_second_retrain_command_at_long_channels(dut):
-    """Both commands to A over channels of 32 and 40 cycles, the second 10 to 19 cycles into
+async def test_second_retrain_command_to_a_at_long_channels(dut):
+    """Both commands to A over channels of 32 to 64 cycles, the second 0 to 31 cycles into
     A's countdown, where the partner's countdown can be one it started before it saw A's
     restart."""
-    await second_command_sweep(dut, 514, "a", 0, (32, 40), range(10, 20))
+    await long_channel_sweep(dut, 514, "a", 3)
+
+
+@cocotb.test()
+async def test_second_retrain_command_to_b_at_long_channels(dut):
+    """As above with both commands to B."""
+    await long_channel_sweep(dut, 515, "b", 1)
+
+
+@cocotb.test()
+async def test_second_retrain_command_through_the_host(dut):
+    """At a 32-cycle channel, the host writes 3 to B's CTRL, polls B's STATUS until it
+    reads COUNTDOWN, waits 8 cycles and writes 3 again. Through the host's own latency the
+    second write's access phase comes 10 or 11 cycles after the read."""
+    bench = Bench(dut, seed=516)
+    delay = 32
+    limit = long_relink_limit(delay)
+    flags, _, _ = await long_channel_start(bench, "b", 1, delay)
+    await ClockCycles(dut.clk, 64)
+    for name in ("a", "b"):
+        await bench.write(name, regs.RETRAINS, 0)
+    await bench.write("b", regs.CTRL, 0x3)
+    start = int(dut.cycle.value)
+    while (await bench.read("b", regs.STATUS)) & 7 != STATE_COUNTDOWN:
+        assert int(dut.cycle.value) - start < limit, "B never read COUNTDOWN"
+    await ClockCycles(dut.clk, 8)
+    second = int(dut.cycle.value)
+    await bench.write("b", regs.CTRL, 0x3)
+    relink, states = await poll_relink(bench, second, limit)
+    retrains = [await bench.read(name, regs.RETRAINS) for name in ("a", "b")]
+    what = "delay 32, second command to B 8 cycles after its first COUNTDOWN read by the host"
+    assert relink is not None, (f"{what}: link not up {limit} cycles after the second command, "
+                                f"STATUS {[hex(state) for state in states]}, RETRAINS {retrains}")
+    dut._log.info("%s: link up %d cycles after the second command, RETRAINS %s", what, relink,
+                  retrains)
+    assert retrains[1] == 2 and 1 <= retrains[0] <= 2, f"{what}: RETRAINS {retrains}"
+    stop(flags)
+    await bench.drain(timeout=40000)
+    bench.check()

@@ -18,13 +18,13 @@ RTL_LISTS := $(ROOT)/rtl/kor_d2d_adapter.f $(ROOT)/rtl/kor_checkers.f
 RUNS := fair11 fair31 fair14 fair72 fair255 resetfair fairness countdownlong countdown countdown2 models rewind review5 roundtrip \
 	switchflit reset repair flips \
 	util65 halfwidth repair2 twolanes review6 review2 review3 utilrand halfrandom starved review4 \
-	naks decidedmask retrain reset2 repairtime review1 ctrllength regcollide regirq linkdown errors latency \
+	naks decidedmask retrain tsepoch reset2 repairtime review1 ctrllength regcollide regirq linkdown errors latency \
 	credits bringup traffic first regs spare0event spare0 ctrl0 halfclean resetctrl mapack idlegaps \
 	ctrlrate latemap newreq countmismatch crediterror statuswrite ctrlcredit
 
 # Runs that fail on the current design for a fault in the design, reported by the summary
 # without failing it
-KNOWN_FAIL := countdownlong
+KNOWN_FAIL := countdownlong tsepoch
 
 bringup_MODULE := test_link
 bringup_FILTER := test_bring_up|test_wire_format
@@ -88,6 +88,7 @@ repairtime_MODULE := test_replay
 repairtime_FILTER := test_marginal_lane_repair_time
 retrain_MODULE := test_replay
 retrain_FILTER := test_warm_retrain|test_partner_training
+tsepoch_MODULE := test_training_epoch
 decidedmask_MODULE := test_replay
 decidedmask_FILTER := test_decided_mask_kept
 countdown_MODULE := test_replay

@@ -97,6 +97,7 @@ module kor_deskew #(
     for (int p = 0; p < NumLanes; p++) begin
       ctl.set_index[p] <= history[p][3][35:32];
       ctl.lane_id[p]   <= history[p][2][LaneIndexWidth-1:0];
+      ctl.epoch[p]     <= history[p][1][1:0];
     end
   end
 

@@ -13,9 +13,10 @@ interface kor_deskew_if #(
   logic        [NumLanes-1:0]      found;
   logic        [NumLanes-1:0][3:0] set_index;
   lane_index_t [NumLanes-1:0]      lane_id;
+  logic        [NumLanes-1:0][1:0] epoch;
 
-  modport deskew(input delay, output found, output set_index, output lane_id);
+  modport deskew(input delay, output found, output set_index, output lane_id, output epoch);
 
-  modport ctrl(output delay, input found, input set_index, input lane_id);
+  modport ctrl(output delay, input found, input set_index, input lane_id, input epoch);
 
 endinterface

@@ -128,6 +128,21 @@ module kor_link_ctrl #(
     else if (restart_now) epoch_q <= epoch_q + 1'b1;
   end
 
+  // Partner epoch last heard on any lane, for the echo of TRAIN and READY sets
+  // The set finders report sets while our RX still trains, long before the set reader starts.
+  // Flit mode is left out, because a payload share can look like a set on a lane.
+  logic [1:0] heard_epoch_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      heard_epoch_q <= '0;
+    end else if (enable_q && rx_state_q != RxOff && rx_state_q != RxFlit) begin
+      for (int q = NumLanes - 1; q >= 0; q--) begin
+        if (deskew.found[q]) heard_epoch_q <= deskew.epoch[q];
+      end
+    end
+  end
+
   // Training sets seen in flit mode
   // A partner that has left flit mode sends training sets, which the set finder reports in any
   // word phase, also after the partner's word counter restarted with a reset. We need sets on 4
@@ -633,7 +648,7 @@ module kor_link_ctrl #(
           ts_echo_q <= ready_epoch;
         end else if (!(tx_state_q == TxCountdown || tx_state_q == TxFlit) || restart_now ||
                      down_now || tx_resend) begin
-          ts_echo_q <= partner_epoch;
+          ts_echo_q <= heard_epoch_q;
         end
         if (countdown_start) begin
           ts_state_q     <= TsCountdown;

@@ -68,6 +68,9 @@ module kor_link_ctrl_checker
     input logic                                  tx_train,
     input logic                                  tx_counting,
     input logic                                  rx_trained,
+    input logic                                  rx_listening,
+    input logic        [      NumLanes-1:0]      found,
+    input logic        [      NumLanes-1:0][1:0] found_epoch,
     input logic                                  partner_valid,
     input logic        [               1:0]      partner_epoch,
     input logic                                  partner_ready,
@@ -241,12 +244,26 @@ module kor_link_ctrl_checker
       tx_pattern[0][1:0], 2
   ));
 
-  // Echo of TRAIN and READY sets, from the last good partner set
+  // Echo of TRAIN and READY sets, from the last good partner set on any lane. Lanes that find a
+  // set in the same cycle may differ while the partner changes epoch, and any of them will do.
+  logic [3:0] heard_q;
+  logic [3:0] heard_before_q;
+
+  always_ff @(posedge clk) begin
+    heard_before_q <= heard_q;
+    if (!rst_n) begin
+      heard_q <= 4'b0001;
+    end else if (rx_listening && found != '0) begin
+      heard_q <= '0;
+      for (int p = 0; p < NumLanes; p++) begin
+        if (found[p]) heard_q[found_epoch[p]] <= 1'b1;
+      end
+    end
+  end
+
   train_echo :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tx_train && word_pos == 2'd0 |-> echo == $past(
-      partner_epoch
-  ));
+      tx_train && word_pos == 2'd0 |-> heard_before_q[echo]);
 
   // Echo of the countdown, taken from the sets that made the partner ready and kept until the
   // TX leaves flit mode or goes back to READY sets
@@ -615,6 +632,9 @@ bind kor_link_ctrl kor_link_ctrl_checker #(
     .tx_train         (tx_state_q == TxTrain),
     .tx_counting      (tx_state_q == TxCountdown || tx_state_q == TxFlit),
     .rx_trained       (rx_state_q == RxTrained),
+    .rx_listening     (enable_q && rx_state_q != RxOff && rx_state_q != RxFlit),
+    .found            (deskew.found),
+    .found_epoch      (deskew.epoch),
     .partner_valid    (partner_valid),
     .partner_epoch    (partner_epoch),
     .partner_ready    (partner_ready),

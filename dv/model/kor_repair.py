@@ -10,6 +10,10 @@ REQUEST_IDS = 16
 # Flits past the switch flit that an unanswered request keeps the count held
 HOLD_FLITS = 64
 
+# A's TX map is ready only 7 cycles after A takes a request, so a switch flit must be at
+# least this many flits past F to be met
+SWITCH_AHEAD = 2
+
 
 def switch_flit(completed: int, lead: int) -> int:
     """Switch flit N picked when the RX has completed this many flits."""
@@ -17,7 +21,13 @@ def switch_flit(completed: int, lead: int) -> int:
 
 
 def in_time(switch: int, next_flit: int) -> bool:
-    return (switch - next_flit) % FLIT_MOD < FLIT_MOD // 2
+    return SWITCH_AHEAD <= (switch - next_flit) % FLIT_MOD < FLIT_MOD // 2
+
+
+def late_switch(next_flit: int, half: bool) -> int:
+    """Flit at which A applies a late request of its own width, taken when its next
+    hand-off is flit ``next_flit``."""
+    return next_flit + (1 if half else 2)
 
 
 @dataclass
@@ -93,8 +103,8 @@ class MapTaker:
 
     def take(self, message: Sideband, next_flit: int) -> str | None:
         """Outcome of a sideband read from an accepted flit when A's next hand-off is flit
-        ``next_flit``: None (not taken), "switch" (at N), "boundary" (at the next flit
-        boundary) or "retrain"."""
+        ``next_flit``: None (not taken), "switch" (at N), "late" (at ``late_switch``) or
+        "retrain"."""
         if message.msg_type != MSG_MAP_REQ or message.req_id == self.last_id:
             return None
         self.last_id = message.req_id
@@ -102,7 +112,7 @@ class MapTaker:
             return "switch"
         if bool(message.half) != self.half:
             return "retrain"
-        return "boundary"
+        return "late"
 
     @property
     def ack_id(self) -> int | None:
@@ -166,8 +176,8 @@ def dead_lane_repair(lead: int, retrain_limit: int, delay_ab: int, delay_ba: int
             outcome = taker.take(message, step + 1)
             if outcome == "switch":
                 a_switch = requester.request.switch
-            elif outcome == "boundary":
-                a_switch = step + 1
+            elif outcome == "late":
+                a_switch = late_switch(step + 1, taker.half)
             if outcome is not None:
                 ack_from = step + 1
                 result["a_applies"] = a_switch

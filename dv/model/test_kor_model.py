@@ -12,7 +12,8 @@ from kor_flit import (KIND_DATA, Flit, LinkRecord, Sideband, SlotDesc, TrainingS
 from kor_lanes import (find_flits, gather_flit, half_ok, is_permutation, map_fn, physical_cycles,
                        rx_map)
 from kor_link import RetryRx, RetryTx, RxCredit, TxCredit, weight_shares
-from kor_repair import HOLD_FLITS, MapRequester, MapTaker, dead_lane_repair, in_time
+from kor_repair import (HOLD_FLITS, MapRequester, MapTaker, dead_lane_repair, in_time,
+                        late_switch)
 
 CHECK = b"123456789"
 
@@ -294,7 +295,7 @@ def test_map_request_taken_once():
     assert taker.take(message, next_flit=1040) == "switch"
     assert taker.take(message, next_flit=1041) is None
     taker.train()
-    assert taker.take(message, next_flit=1070) == "boundary"
+    assert taker.take(message, next_flit=1070) == "late"
     late_width = Sideband(msg_type=1, req_id=3, mask=0x1208, half=1, switch_flit=1064)
     assert taker.take(late_width, next_flit=1070) == "retrain"
     assert in_time(5, 65530) and not in_time(65530, 5)
@@ -302,6 +303,24 @@ def test_map_request_taken_once():
     assert requester.sideband() is not None
     requester.take_record(1, 15)
     assert requester.sideband() is None
+
+
+def test_switch_flit_distance():
+    assert [in_time(1064, next_flit) for next_flit in range(1061, 1066)] == \
+        [True, True, False, False, False]
+    assert in_time(1, 65535) and not in_time(0, 65535) and not in_time(65535, 65535)
+    assert not in_time(1064 + 32768, 1064) and in_time(1064 + 32767, 1064)
+    taker = MapTaker()
+    message = Sideband(msg_type=1, req_id=2, mask=1 << 12, half=0, switch_flit=123)
+    assert taker.take(message, next_flit=123) == "late"
+    assert late_switch(123, taker.half) == 125
+    half_taker = MapTaker(half=True)
+    message = Sideband(msg_type=1, req_id=2, mask=0x5420, half=1, switch_flit=124)
+    assert half_taker.take(message, next_flit=123) == "late"
+    assert late_switch(123, half_taker.half) == 124
+    width = Sideband(msg_type=1, req_id=3, mask=0x1208, half=1, switch_flit=124)
+    assert taker.take(width, next_flit=123) == "retrain"
+    assert MapTaker().take(width, next_flit=122) == "switch"
 
 
 def test_rejected_count_hold():
@@ -328,14 +347,16 @@ def test_map_request_answered_in_time():
     assert result["sent_after_switch"] == 0
 
 
-@pytest.mark.parametrize("retrain_limit", [1, 32])
+# The acknowledgement in flit F's record ends B's hold while A still sends F and F + 1 on
+# the old map, so a RETRAIN_LIMIT of 1 or 2 retrains here
+@pytest.mark.parametrize("retrain_limit", [3, 32])
 def test_map_request_lost_until_switch(retrain_limit):
     result = dead_lane_repair(lead=64, retrain_limit=retrain_limit, delay_ab=5, delay_ba=5,
                               lost_until_switch=True, lost_for_good=False)
     assert result["wiped"] > 0 and result["sent_after_switch"] > 0
     assert result["retrain"] is None
     assert result["a_applies"] > result["switch"]
-    assert result["first_good"] == result["a_applies"] == result["acked"]
+    assert result["first_good"] == result["a_applies"] == late_switch(result["acked"], False)
     assert result["first_good"] - result["switch"] < 16
 
 

@@ -90,7 +90,7 @@ async def watch_deliveries(bench, state: dict) -> None:
 async def test_map_requests_lost_until_switch_flit(dut):
     """Wire 5 of A to B dies under traffic on every port, and every MAP_REQ is wiped from
     B's headers until B's RX has passed the switch flit N. B switches alone at N and must
-    keep sending the request, A must take it late and switch at its next flit boundary,
+    keep sending the request, A must take it late and switch two flits after it takes it,
     and the link must carry traffic on the spare with no retrain and no byte lost."""
     bench = Bench(dut, seed=1107)
     await bring_up(bench)

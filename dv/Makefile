@@ -16,7 +16,7 @@ RTL_LISTS := $(ROOT)/rtl/kor_d2d_adapter.f $(ROOT)/rtl/kor_checkers.f
 # Runs: name, test module, test name filter, top parameters, environment. The longest runs
 # come first so that they start first under make -j.
 RUNS := fair11 fair31 fair14 fair72 fair255 resetfair fairness countdown countdown2 countdownlong models rewind review5 roundtrip \
-	switchflit reset repair flips \
+	switchlead switchflit reset repair flips \
 	util65 halfwidth repair2 twolanes review6 review2 review3 utilrand halfrandom starved review4 \
 	naks decidedmask retrain reset2 repairtime review1 ctrllength regcollide regirq linkdown errors latency \
 	credits bringup traffic first regs spare0event spare0 ctrl0 halfclean resetctrl mapack idlegaps \
@@ -24,7 +24,7 @@ RUNS := fair11 fair31 fair14 fair72 fair255 resetfair fairness countdown countdo
 
 # Runs that fail on the current design for a fault in the design, reported by the summary
 # without failing it
-KNOWN_FAIL := countdownlong
+KNOWN_FAIL := countdownlong switchlead
 
 bringup_MODULE := test_link
 bringup_FILTER := test_bring_up|test_wire_format
@@ -59,6 +59,8 @@ halfclean_MODULE := test_repair
 halfclean_FILTER := test_half_width_switch_on_clean
 switchflit_MODULE := test_repair
 switchflit_FILTER := test_switch_flit_at_every|test_half_width_switch_at_every
+switchlead_MODULE := test_repair
+switchlead_FILTER := test_switch_lead_
 reset_MODULE := test_reset
 reset_FILTER := test_reset_b_while|test_reset_a_while|test_reset_b_with_stalled
 resetctrl_MODULE := test_reset

@@ -5,10 +5,12 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 import kor_regs as regs
 from kor_env import Bench
-from kor_flit import MSG_MAP_REQ, decode_words
-from kor_lanes import gather_flit, map_fn, rx_map
+from kor_flit import BEATS, KIND_DATA, MSG_MAP_REQ, decode_words
+from kor_lanes import gather_flit, is_training_word, map_fn, rx_map
 from kor_link import weight_shares
 from kor_regs import map_words
+from kor_repair import FLIT_MOD, MapTaker, late_switch
+from kor_wire import Wire
 from test_link import SKEW_SPREAD, bring_up
 
 INT_ACK_NEEDED = 1 << 2
@@ -723,6 +725,18 @@ def flit_on(capture, index: int, mapping, half: bool):
     return decode_words(gather_flit(capture[index:index + period], mapping, half))
 
 
+async def train_without(bench: Bench, delay: int, failed: int) -> None:
+    """Reset both sides over a channel of the given delay, with the A to B wires in failed
+    out of lock until the link is up."""
+    for direction in ("ab", "ba"):
+        bench.channel(direction, delay=delay)
+    bench.channel("ab", lock_loss=failed)
+    await bench.reset()
+    await bench.wait_link_up()
+    bench.channel("ab", lock_loss=0)
+    assert await bench.read("a", regs.TX_MASK) == failed, "mask after training"
+
+
 async def switch_case(bench: Bench, delay: int, half: bool) -> tuple[list[str], int]:
     """One spare or width switch requested by B over a channel of the given delay. Returns
     what went wrong and the phase of B's flits at A against A's own flits."""
@@ -730,15 +744,9 @@ async def switch_case(bench: Bench, delay: int, half: bool) -> tuple[list[str], 
     problems = []
     old = TRAINED_OUT if half else 0
     new = old | 1 << SWITCH_WIRE
-    for direction in ("ab", "ba"):
-        bench.channel(direction, delay=delay)
 
     # Lanes 3 and 9 without lock at training use both spares, so wire 12 needs half width
-    bench.channel("ab", lock_loss=old)
-    await bench.reset()
-    await bench.wait_link_up()
-    bench.channel("ab", lock_loss=0)
-    assert await bench.read("a", regs.TX_MASK) == old, "mask after training"
+    await train_without(bench, delay, old)
     flags = saturate(bench, "a") + saturate(bench, "b")
     await ClockCycles(dut.clk, 300)
 
@@ -830,6 +838,299 @@ async def test_half_width_switch_at_every_phase(dut):
     """With both spares used at training, wire 12 needs half width after MGMT_ACK. Flit N
     must be the first 8-cycle flit on the new map at every phase, with no retrain."""
     await switch_sweep(dut, 215, True)
+
+
+# Switch flit distance sweep. At a 16-cycle channel B's N is about LEAD - 14 flits past F
+# at full width and LEAD - 7 at half width, so LEAD 4 to 22 runs from late requests whose N
+# has passed, through D = 0 and 1, to requests in time. The second delay moves B's flits
+# against A's hand-off.
+LEAD_DELAYS = (16, 19)
+LEADS = range(4, 23)
+LEAD_THRESHOLD = 2
+
+# Lanes out at training, the wire that crosses the threshold, and the width before and
+# after the switch. Wires 10, 12 and 14 out leave the low half whole, so wire 5 can be
+# replaced at half width.
+LEAD_KINDS = {
+    "spare": (0, SWITCH_WIRE, False, False),
+    "half-width spare": (1 << 10 | 1 << 12 | 1 << 14, 5, True, True),
+    "width change": (TRAINED_OUT, SWITCH_WIRE, False, True),
+}
+
+# Upper bounds from the receive stages: beat 3 of a B to A flit at A's pins to A taking
+# its MAP_REQ (PHY register and deskew, lane checks, CRC-32 verdict, the take), and a
+# hand-off to beat 0 on the lanes
+TAKE_STAGES = 7
+HAND_OFF_TO_LANES = 2
+
+# Flits read to find the flit boundaries of a wire
+FRAME_FLITS = 12
+
+# Flits after A's switch in which the flits B rejected must be resent
+REPLAY_WINDOW = 40
+
+
+def frame_flit(wire: Wire, first: int, maps: dict, order: list[str]):
+    """Decode the flit that starts in harness cycle first on the first map in order that
+    accepts it. Returns None until its cycles are stored, "training" for training sets, or
+    (map name, period, decode), the name None when every map rejects it."""
+    now = wire.now()
+    rejected = None
+    for name in order:
+        mapping, half = maps[name]
+        period = 2 * BEATS if half else BEATS
+        if first + period > now:
+            return None
+        cycles = wire.read(first, period)
+        decoded = decode_words(gather_flit(cycles, mapping, half))
+        if decoded.accepted:
+            return name, period, decoded
+        if rejected is None:
+            rejected = (None, period, decoded, cycles)
+    if any(sum(is_training_word(word) for word in cycle) >= 4 for cycle in rejected[3]):
+        return "training"
+    return rejected[:3]
+
+
+async def watch_switch(wire: Wire, maps: dict, state: dict) -> None:
+    """Every A to B flit until the first training set: (first cycle, flit count, map
+    name, usable link record, kind, sequence number)."""
+    # Frame on accepted flits, because at half width the lane checks alone also pass at a
+    # phase 4 cycles off
+    mapping, half = maps["old"]
+    period = 2 * BEATS if half else BEATS
+    await RisingEdge(wire.dut.clk)
+    await ReadOnly()
+    start = wire.now() - FRAME_FLITS * period
+    cycles = wire.read(start, FRAME_FLITS * period)
+    accepted = [0] * period
+    for index in range(len(cycles) - period + 1):
+        decoded = decode_words(gather_flit(cycles[index:index + period], mapping, half))
+        accepted[index % period] += decoded.accepted
+    assert max(accepted) >= FRAME_FLITS // 2, f"no flits framed on {wire.direction}"
+    first = start + accepted.index(max(accepted))
+    current = "old"
+    while state["run"]:
+        await RisingEdge(wire.dut.clk)
+        await ReadOnly()
+        while True:
+            order = [current] + [name for name in maps if name != current]
+            found = frame_flit(wire, first, maps, order)
+            if found is None:
+                break
+            if found == "training":
+                state["training"] = first
+                return
+            name, period, decoded = found
+            state["flits"].append((first, decoded.flit.flit_count, name,
+                                   decoded.usable_record(), decoded.flit.kind,
+                                   decoded.flit.seq))
+            current = name or current
+            first += period
+
+
+async def watch_requests(wire: Wire, state: dict) -> None:
+    """First cycle and sideband of the first accepted B to A flit with a MAP_REQ."""
+    mapping = map_fn(0, False, wire.num_lanes)
+    phase = await wire.frame(mapping)
+    while state["run"] and state["request"] is None:
+        first, _, decoded = await wire.next_flit(phase, mapping)
+        if decoded.accepted and decoded.flit.sideband.msg_type == MSG_MAP_REQ:
+            state["request"] = (first, decoded.flit.sideband)
+
+
+def after(count: int, flit: int) -> bool:
+    """Whether flit count is flit or later."""
+    return (count - flit) % FLIT_MOD < FLIT_MOD // 2
+
+
+async def lead_case(bench: Bench, kind: str, delay: int, lead: int):
+    """One switch of the given kind with B's LEAD set to lead. Returns what went wrong,
+    D = (N - F) mod 65536 and the model's outcome for F."""
+    dut = bench.dut
+    trained, wire_number, old_half, new_half = LEAD_KINDS[kind]
+    new = trained | 1 << wire_number
+    maps = {"old": (map_fn(trained, old_half, bench.num_lanes), old_half),
+            "new": (map_fn(new, new_half, bench.num_lanes), new_half)}
+    period = 2 * BEATS if old_half else BEATS
+    problems = []
+
+    await train_without(bench, delay, trained)
+    status = await bench.read("a", regs.STATUS)
+    assert bool(status & regs.STATUS_TX_HALF) == old_half, f"A STATUS {status:#x} at link-up"
+    flags = saturate(bench, "a") + saturate(bench, "b")
+    await bench.write("b", regs.LEAD, lead)
+    await bench.write("b", regs.THRESHOLD, LEAD_THRESHOLD)
+    for name in ("a", "b"):
+        await bench.write(name, regs.INT_STATUS, 0x1FF)
+    await ClockCycles(dut.clk, 300)
+
+    state = {"run": True, "flits": [], "training": None, "request": None}
+    cocotb.start_soon(watch_switch(Wire(bench, "ab"), maps, state))
+    cocotb.start_soon(watch_requests(Wire(bench, "ba"), state))
+    await ClockCycles(dut.clk, 64)
+
+    # A burst of two flit periods takes the wire to the threshold. The channel is clean
+    # until then, so B's count of rejected flits starts with the flits watched.
+    await bench.write("b", regs.RX_REJECTED, 0)
+    counted_from = 0
+    await bench.write("b", regs.INT_ENABLE,
+                      INT_ACK_NEEDED if kind == "width change" else INT_THRESHOLD)
+    bench.burst("ab", 1 << wire_number, 2 * period)
+    await wait_irq(bench, "b", 2000)
+    await bench.write("b", regs.INT_ENABLE, 0)
+    if kind == "width change":
+        assert await bench.read("b", regs.STATUS) & regs.STATUS_ACK_PENDING, "no ack pending"
+        await ClockCycles(dut.clk, 200)
+        await bench.write("b", regs.RX_REJECTED, 0)
+        await bench.write("b", regs.NAKS, 0)
+        counted_from = int(dut.cycle.value)
+        await bench.write("b", regs.MGMT_ACK, 1)
+    start = int(dut.cycle.value)
+    while state["request"] is None:
+        assert int(dut.cycle.value) - start < 1000, "no MAP_REQ from B"
+        await ClockCycles(dut.clk, 4)
+    await ClockCycles(dut.clk, 400)
+    if state["training"] is not None:
+        await bench.wait_link_up()
+        await ClockCycles(dut.clk, 200)
+    state["run"] = False
+    rejected = await bench.read("b", regs.RX_REJECTED)
+    naks = await bench.read("b", regs.NAKS)
+    retrains = [await bench.read(name, regs.RETRAINS) for name in ("a", "b")]
+    switched = [bool(await bench.read(name, regs.INT_STATUS) & INT_SWITCHED)
+                for name in ("a", "b")]
+    status = [await bench.read(name, regs.STATUS) for name in ("a", "b")]
+    stop(flags)
+    await bench.drain(timeout=40000)
+    bench.check()
+    try:
+        await check_maps(bench, new, new_half, False)
+    except AssertionError as error:
+        problems.append(f"maps at the end: {error}")
+    if bool(status[0] & regs.STATUS_TX_HALF) != new_half \
+            or bool(status[1] & regs.STATUS_RX_HALF) != new_half:
+        problems.append(f"STATUS {status[0]:#x} at A and {status[1]:#x} at B")
+
+    # F from A's link records, or the flit A would have sent next when it retrained
+    request_first, message = state["request"]
+    switch = message.switch_flit
+    if message.mask != new or bool(message.half) != new_half:
+        problems.append(f"MAP_REQ {message}")
+    flits = state["flits"]
+    acked = next((flit for flit in flits if flit[3] is not None and flit[3].map_ack_valid
+                  and flit[3].map_ack_id == message.req_id), None)
+    if acked is not None:
+        next_flit = acked[1]
+    elif state["training"] is not None and flits:
+        next_flit = (flits[-1][1] + 1) % FLIT_MOD
+    else:
+        return problems + ["no A to B record acknowledges the request"], None, None
+    distance = (switch - next_flit) % FLIT_MOD
+    outcome = MapTaker(old_half).take(message, next_flit)
+    arrival = request_first + BEATS - 1 + delay
+    taken_by = arrival + TAKE_STAGES
+    summary = (f"N {switch}, F {next_flit}, D {distance}, {outcome}; MAP_REQ first on B to A "
+               f"at cycle {request_first}, A taking it by cycle {taken_by}")
+
+    if outcome == "retrain":
+        if acked is not None:
+            problems.append(f"flit {acked[1]} carries the acknowledgement of a late width "
+                            "change")
+        if state["training"] is None:
+            problems.append("A sent no training sets")
+        else:
+            last = flits[-1][0]
+            summary += f"; last flit at cycle {last}, training sets from {state['training']}"
+            if last > taken_by + HAND_OFF_TO_LANES or state["training"] > last + period:
+                problems.append(f"A sent flit {flits[-1][1]} at cycle {last} and training "
+                                f"sets from cycle {state['training']}, not at once")
+        if any(flit[2] == "new" for flit in flits):
+            problems.append("A sent flits on the new map before it retrained")
+        if retrains != [1, 1]:
+            problems.append(f"RETRAINS {retrains}")
+    elif acked is None:
+        problems.append(f"A retrained at cycle {state['training']} instead of switching")
+    else:
+        applied = switch if outcome == "switch" else late_switch(next_flit, old_half) % FLIT_MOD
+        if not arrival < acked[0] <= taken_by + HAND_OFF_TO_LANES + period:
+            problems.append(f"flit F at cycle {acked[0]}, outside the receive stages")
+        if state["training"] is not None:
+            problems.append(f"training sets on A to B from cycle {state['training']}")
+        moved = next((flit for flit in flits if flit[2] == "new"), None)
+        summary += (f", F at cycle {acked[0]}; A's first flit on the new map "
+                    f"{None if moved is None else moved[1]}")
+        if moved is None or moved[1] != applied:
+            problems.append(f"A's first flit on the new map is "
+                            f"{None if moved is None else moved[1]}, model {applied}")
+        wrong = [flit[1] for flit in flits if flit[2] is not None
+                 and (flit[2] == "new") != after(flit[1], applied)]
+        if wrong:
+            problems.append(f"flits {wrong[:8]} on the wrong map of A")
+        if sum(1 for flit in flits if after(flit[1], applied)) < 16:
+            problems.append("fewer than 16 flits watched after the switch")
+
+        # B switches at N whatever A does, so it rejects the flits spoiled by the burst and
+        # those between N and A's switch
+        expected = sum(1 for flit in flits if flit[0] >= counted_from
+                       and flit[2] != ("new" if after(flit[1], switch) else "old"))
+        summary += f"; B rejected {rejected}, model {expected}"
+        if rejected != expected:
+            problems.append(f"B rejected {rejected} flits, {expected} expected from the wire")
+        if kind == "width change" and naks:
+            problems.append(f"B opened {naks} NAK epochs")
+        lost = [flit for flit in flits if flit[2] == "old" and after(flit[1], switch)]
+        resent = {flit[5] for flit in flits if flit[2] == "new" and flit[4] == KIND_DATA
+                  and (flit[1] - applied) % FLIT_MOD < REPLAY_WINDOW}
+        missing = [flit[5] for flit in lost if flit[4] == KIND_DATA and flit[5] not in resent]
+        if missing:
+            problems.append(f"DATA flits {missing[:8]} rejected at B and not resent")
+        if retrains != [0, 0]:
+            problems.append(f"RETRAINS {retrains}")
+        if switched != [True, True]:
+            problems.append(f"repair switched interrupt at A and B {switched}")
+    dut._log.info("%s, delay %d, LEAD %d: %s; %s", kind, delay, lead, summary,
+                  problems or "as the model")
+    return problems, distance, outcome
+
+
+async def lead_sweep(dut, seed: int, kind: str) -> None:
+    bench = Bench(dut, seed=seed)
+    assert bench.num_lanes == 18, "the case needs both spares"
+    problems = []
+    cases = []
+    for delay in LEAD_DELAYS:
+        for lead in LEADS:
+            found, distance, outcome = await lead_case(bench, kind, delay, lead)
+            problems += [f"delay {delay}, LEAD {lead}, D {distance}: {problem}"
+                         for problem in found]
+            cases.append((delay, lead, distance, outcome))
+    dut._log.info("%s cases (delay, LEAD, D, outcome): %s", kind, cases)
+    assert not problems, "\n".join(problems)
+    distances = {distance for _, _, distance, _ in cases}
+    assert {0, 1, 2} <= distances and any(distance >= FLIT_MOD // 2 for distance in distances), \
+        f"distances {sorted(distances)} miss the in-time bound"
+
+
+@cocotb.test()
+async def test_switch_lead_spare(dut):
+    """B's LEAD of 4 to 22 puts a spare's switch flit on both sides of the in-time bound.
+    A must switch at N when the request is in time, and at F + 2 when it is late, with the
+    flits between rejected at B and replayed, and nobody retrains."""
+    await lead_sweep(dut, 217, "spare")
+
+
+@cocotb.test()
+async def test_switch_lead_half_width_spare(dut):
+    """The same for a lane repaired at half width, where a late request switches at F + 1."""
+    await lead_sweep(dut, 218, "half-width spare")
+
+
+@cocotb.test()
+async def test_switch_lead_width_change(dut):
+    """The same for the switch to half width after MGMT_ACK. A late request must start a
+    retrain at once, and the link must come up with the requested mask and width."""
+    await lead_sweep(dut, 219, "width change")
 
 
 INT_LINK_DOWN = 1 << 1

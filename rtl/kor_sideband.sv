@@ -2,8 +2,9 @@
 // As receiver we turn a threshold event on an in-use lane into a MAP_REQ with a switch flit
 // LEAD flits ahead, repeat it until answered or retrained, and switch our RX map at that flit.
 // As transmitter we take the first copy of each request, switch our TX map on the agreed flit
-// (or the next one if it came late) and answer in the map acknowledgement field. Rejected
-// flits, counter mismatches, protocol errors and the management command raise a retrain.
+// (or, when it came too late for that, on the first flit whose map is sure to be ready) and
+// answer in the map acknowledgement field. Rejected flits, counter mismatches, protocol errors
+// and the management command raise a retrain.
 
 module kor_sideband #(
     parameter int unsigned NumLanes = 18,
@@ -30,7 +31,10 @@ module kor_sideband #(
     input  logic                                               tx_handoff,
     input  logic                 [                       15:0] tx_flit_count,
     input  logic                                               tx_half,
+    // Read by the bound checker only, because a TX switch never waits for the map
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                                               tx_map_ready,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Lane monitor
     input  logic                                               threshold,
     input  kor_pkg::lane_index_t                               threshold_lane,
@@ -268,20 +272,35 @@ module kor_sideband #(
   logic              new_request;
   logic       [15:0] distance_now;
   logic       [15:0] distance_next;
-  logic       [15:0] distance;
+  logic              late_now;
+  logic              late_next;
+  logic              late;
+  logic       [15:0] late_left;
+  logic       [15:0] left_now;
+  logic       [15:0] left_next;
 
   assign new_request = rx_flit_mode && rx_flit_done && rx_accepted && rx_message &&
       (!seen_valid_q || rx_message_id != seen_id_q);
 
   // Distance from the next flit the TX hands off. In a hand-off cycle the count still names the
   // flit going out, which can no longer switch, so the distance is one less. The hand-off is
-  // decoded late in the cycle, so it picks between two adders rather than feed a carry chain.
+  // decoded late in the cycle, so both cases are worked out in full and the hand-off only picks
+  // one of them at the end.
   assign distance_now = rx_message_flit - tx_flit_count;
   assign distance_next = rx_message_flit + ~tx_flit_count;
-  assign distance = tx_handoff ? distance_next : distance_now;
+
+  // The TX map settles 7 cycles after we take a request, too late for the next two flits at full
+  // width or the next one at half width. A switch flit closer than 2 flits is therefore late,
+  // like one already passed, and is moved to the first flit that always finds the map ready.
+  assign late_now = distance_now[15] || distance_now[14:1] == '0;
+  assign late_next = distance_next[15] || distance_next[14:1] == '0;
+  assign late_left = tx_half ? 16'd1 : 16'd2;
+  assign left_now = late_now ? late_left : distance_now;
+  assign left_next = late_next ? late_left : distance_next;
+  assign late = tx_handoff ? late_next : late_now;
 
   logic late_width;
-  assign late_width = new_request && distance[15] && rx_message_half != tx_half;
+  assign late_width = new_request && late && rx_message_half != tx_half;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -301,7 +320,7 @@ module kor_sideband #(
         if (tx_handoff && tx_pending_q) begin
           if (tx_left_q != 16'd0) begin
             tx_left_q <= tx_left_q - 1'b1;
-          end else if (tx_switch) begin
+          end else begin
             tx_pending_q <= 1'b0;
           end
         end
@@ -310,7 +329,7 @@ module kor_sideband #(
           seen_id_q    <= rx_message_id;
           if (!late_width) begin
             tx_pending_q <= 1'b1;
-            tx_left_q    <= distance[15] ? 16'd0 : distance;
+            tx_left_q    <= tx_handoff ? left_next : left_now;
             tx_mask_q    <= rx_message_mask;
             tx_half_q    <= rx_message_half;
             tx_load      <= 1'b1;
@@ -320,8 +339,7 @@ module kor_sideband #(
     end
   end
 
-  assign tx_switch = !restart && tx_handoff && tx_pending_q && tx_left_q == 16'd0 &&
-      tx_map_ready && !tx_load;
+  assign tx_switch = !restart && tx_handoff && tx_pending_q && tx_left_q == 16'd0;
   assign tx_load_mask = tx_mask_q;
   assign tx_load_half = tx_half_q;
   assign map_ack_valid = seen_valid_q;

@@ -847,6 +847,7 @@ async def test_half_width_switch_at_every_phase(dut):
 LEAD_DELAYS = (16, 19)
 LEADS = range(4, 23)
 LEAD_THRESHOLD = 2
+LEAD_BURST_FLITS = 3
 
 # Lanes out at training, the wire that crosses the threshold, and the width before and
 # after the switch. Wires 10, 12 and 14 out leave the low half whole, so wire 5 can be
@@ -970,13 +971,14 @@ async def lead_case(bench: Bench, kind: str, delay: int, lead: int):
     cocotb.start_soon(watch_requests(Wire(bench, "ba"), state))
     await ClockCycles(dut.clk, 64)
 
-    # A burst of two flit periods takes the wire to the threshold. The channel is clean
+    # A burst of three flit periods takes the wire to the threshold of 2, with a spare flit
+    # because a spoiled share passes its check byte one time in 256. The channel is clean
     # until then, so B's count of rejected flits starts with the flits watched.
     await bench.write("b", regs.RX_REJECTED, 0)
     counted_from = 0
     await bench.write("b", regs.INT_ENABLE,
                       INT_ACK_NEEDED if kind == "width change" else INT_THRESHOLD)
-    bench.burst("ab", 1 << wire_number, 2 * period)
+    bench.burst("ab", 1 << wire_number, LEAD_BURST_FLITS * period)
     await wait_irq(bench, "b", 2000)
     await bench.write("b", regs.INT_ENABLE, 0)
     if kind == "width change":

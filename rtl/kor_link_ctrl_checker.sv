@@ -435,6 +435,7 @@ module kor_link_ctrl_checker
   logic                             late_width_q;
   logic                             late_width;
   logic        [              15:0] request_flit_q;
+  logic        [              15:0] request_distance;
   logic                             request_late;
   logic                             from_reset_q;
   logic                             ack_waited_q;
@@ -446,7 +447,8 @@ module kor_link_ctrl_checker
 
   assign spares_used = spares_in_use(rx_select, rx_reversed);
   assign rx_failed = $countones(rx_mask);
-  assign request_late = 16'(rx_request_flit - tx_count[15:0] - 16'(tx_handoff)) >= 16'h8000;
+  assign request_distance = 16'(rx_request_flit - tx_count[15:0] - 16'(tx_handoff));
+  assign request_late = request_distance >= 16'h8000 || request_distance < 16'd2;
   assign late_width = rx_flit_mode && rx_verdict && rx_accepted && rx_request &&
       request_late && rx_request_half != tx_half;
 

@@ -798,7 +798,8 @@ Every training has an epoch. It is 0 in the first training after reset and
 one more, modulo 4, at every later entry to training, and every set of a
 training carries it. A return to READY sets (below) is not an entry to
 training. The echo of a TRAIN or READY set is the epoch of the last good set
-our RX read from the partner. The echo of a COUNTDOWN set is the partner's
+our RX found from the partner on any lane outside flit mode, also while it
+trains its lanes, and 0 until one has been found after reset. The echo of a COUNTDOWN set is the partner's
 epoch that made the partner ready, and it is kept through the countdown and
 flit mode until the next training or return to READY.
 

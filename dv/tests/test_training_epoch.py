@@ -76,6 +76,10 @@ def describe(training: Training) -> str:
     return f"epoch {training.epoch} from {training.start}: {text}"
 
 
+def within(cycle: int, spans: list[tuple[int, int | None]]) -> bool:
+    return any(start <= cycle and (end is None or cycle <= end) for start, end in spans)
+
+
 class SetMonitor:
     """Good training sets on TX lane 0 of one side, with the cycle of their word 0. Every
     other lane must carry a set in the same cycles, with the same state and word 2."""
@@ -88,6 +92,7 @@ class SetMonitor:
         self.sets: list[tuple[int, TrainingSet]] = []
         self.resets: list[int] = []
         self.idle: list[tuple[int, int]] = []
+        self.dead: list[tuple[int, int]] = []
         self.problems: list[str] = []
         self.window: list[int] = []
         cocotb.start_soon(self._run())
@@ -160,6 +165,18 @@ class EpochBench:
         else:
             idle.append((now, None))
 
+    def kill(self, name: str, on: bool) -> None:
+        """Zero every wire from one side, or give them back. Its sets sent meanwhile never
+        reach the partner."""
+        direction = name + PARTNER[name]
+        self.bench.channel(direction, dead=(1 << self.bench.num_lanes) - 1 if on else 0)
+        now = int(self.dut.cycle.value)
+        dead = self.monitors[name].dead
+        if on:
+            dead.append((now, None))
+        else:
+            dead[-1] = (dead[-1][0], now)
+
     async def link_up(self, timeout: int = 30000) -> None:
         await self.bench.wait_link_up(timeout=timeout)
         await ClockCycles(self.dut.clk, 64)
@@ -210,15 +227,17 @@ class EpochBench:
 
     def _arrivals(self, name: str, after: int) -> list[tuple[int, TrainingSet]]:
         """The partner's sets as they reach our RX pins, from our last reset at or before
-        the given cycle on, leaving out those that come while we are disabled."""
+        the given cycle on, leaving out those that come while we are disabled and those sent
+        on dead wires."""
         monitor = self.monitors[name]
         resets = [mark for mark in monitor.resets if mark <= after]
         since = resets[-1] if resets else 0
+        partner = self.monitors[PARTNER[name]]
         arrivals = []
-        for cycle, ts in self.monitors[PARTNER[name]].sets:
+        for cycle, ts in partner.sets:
             when = cycle + self.delay
-            if when >= since and not any(start <= when and (end is None or when <= end)
-                                         for start, end in monitor.idle):
+            if when >= since and not within(when, monitor.idle) \
+                    and not within(cycle, partner.dead):
                 arrivals.append((when, ts))
         return arrivals
 
@@ -252,6 +271,9 @@ class EpochBench:
                     unchecked += 1
                     continue
                 older = [other.epoch for when, other in arrivals if when < cycle - ECHO_LATENCY]
+                if not older:
+                    unchecked += 1
+                    continue
                 allowed = {other.epoch for when, other in arrivals
                            if when >= cycle - ECHO_LATENCY} | set(older[-1:])
                 if ts.echo not in allowed:
@@ -273,8 +295,8 @@ class EpochBench:
                     problems.append(f"{side} countdown at {run[0][0]} echoes {echo}, which no "
                                     "run of 4 partner sets that echo our epoch carries")
         if unchecked:
-            self.dut._log.info("%s: %d sets sent before any partner set could be read, echo not "
-                            "checked", side, unchecked)
+            self.dut._log.info("%s: echo not checked in %d sets sent before any partner set "
+                            "could be read", side, unchecked)
         return problems
 
     def _ready_epochs(self, name: str, training: Training, start: int) -> set[int]:
@@ -402,10 +424,10 @@ async def test_training_timeout_moves_epoch(dut):
     for name in ("a", "b"):
         await bench.write(name, regs.RETRAINS, 0)
 
-    bench.channel("ab", dead=(1 << bench.num_lanes) - 1)
+    env.kill("a", True)
     await bench.write("b", regs.CTRL, 0x3)
     await ClockCycles(dut.clk, TRAINING_TIMEOUT + 400)
-    bench.channel("ab", dead=0)
+    env.kill("a", False)
     await env.link_up()
 
     counts = await env.retrains()

@@ -24,7 +24,7 @@ RUNS := fair11 fair31 fair14 fair72 fair255 resetfair fairness countdownlong cou
 
 # Runs that fail on the current design for a fault in the design, reported by the summary
 # without failing it
-KNOWN_FAIL := tsepoch
+KNOWN_FAIL :=
 
 bringup_MODULE := test_link
 bringup_FILTER := test_bring_up|test_wire_format

@@ -28,7 +28,14 @@ PLINK_SET_reset := $(PLINK_SET_window) -e 's/^  RESETS: .*/  RESETS: 1;/'
 PLINK_MODELS := $(addprefix kor_plink_replay_,$(PLINK_RUNS)) kor_plink_rx_pipe
 RUNS += $(PLINK_MODELS)
 
-.PHONY: all plink clean
+# Adapter training handshake, per channel delay in sets of 4 cycles
+TRAIN_RUNS := delay_8 delay_16
+TRAIN_SET_delay_8 := -e 's/^  DELAY: .*/  DELAY: 8;/'
+TRAIN_SET_delay_16 := -e 's/^  DELAY: .*/  DELAY: 16;/'
+
+RUNS += $(addprefix kor_train_,$(TRAIN_RUNS))
+
+.PHONY: all plink train clean
 .DELETE_ON_ERROR:
 all: $(addprefix $(BUILD)/,$(addsuffix .result,$(RUNS)))
 	@cat $^
@@ -51,8 +58,18 @@ $(BUILD)/kor_plink_replay_%.m: kor_plink_replay.m | $(BUILD)
 $(BUILD)/kor_plink_rx_pipe.m: kor_plink_rx_pipe.m | $(BUILD)
 	cp $< $@
 
+train: $(addprefix $(BUILD)/,$(addsuffix .result,$(addprefix kor_train_,$(TRAIN_RUNS))))
+	@cat $^
+
+$(BUILD)/kor_train_%.m: kor_train.m | $(BUILD)
+	sed $(TRAIN_SET_$*) $< > $@
+
+# A link that is up and settled never changes again, which rumur would call a
+# deadlock. The liveness property fails for any other state the model stops in.
+$(BUILD)/kor_train_%.c: RUMUR_FLAGS := --deadlock-detection off
+
 $(BUILD)/%.c: $(BUILD)/%.m
-	$(RUMUR) --quiet --output $@ $<
+	$(RUMUR) --quiet $(RUMUR_FLAGS) --output $@ $<
 
 $(BUILD)/%.verifier: $(BUILD)/%.c
 	$(CC) $(CFLAGS) -o $@ $< -lpthread

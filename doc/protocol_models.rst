@@ -8,6 +8,8 @@ arrives once and in order through losses, map changes, retrains and restarts.
 The second follows the retry transmitter cycle by cycle around its one-port
 replay RAM and checks that no replay entry is overwritten or read at the wrong
 time. Both are kept at the smallest sizes at which requests still collide.
+The training handshake of both adapters has a model of its own, which steps
+once per training set.
 
 ``make -C model`` translates each model to C, compiles it with
 ``cc -O2 -mcx16`` and runs it. A run fails when the model reports an error, a
@@ -294,6 +296,116 @@ Writing the models made us settle these rules.
   the pool less the slots still buffered.
 * After a cold flush B delivers the slots still in its buffer, then the cut,
   then A's cells from the first cell whose head had not left the ingress.
+
+Training handshake
+------------------
+
+``model/kor_train.m`` follows both adapters through training with the epoch and
+echo of Training in the specification. It steps once per training set, so a
+step is 4 cycles. In each step both TXs put one set or one flit on the lanes,
+each channel moves on by one place, both RXs read what arrives, and both TXs
+take their next state at the set boundary. Each direction is a pipeline of
+``DELAY`` sets.
+
+Each side holds its TX state (TRAIN, READY, COUNTDOWN with its value, FLIT),
+its RX state (training, trained, flit mode), its epoch, the epoch of the last
+set it read, the ready count with the partner epoch of its run, the echo of its
+countdown, and the arm of its flit start with the sets left before flit 0. A
+set carries its state, countdown value, epoch and echo. The model follows the
+rules of Training and Retrain in the specification for the ready count, the
+arm and disarm of the flit start, the return to READY on a set of another
+epoch, and the retrain on training sets seen in flit mode. An RX armed by a
+set with countdown value ``k`` enters flit mode ``k + 1`` sets later.
+
+The environment can give up to ``RETRAINS`` retrain commands (3 in the runs)
+to either side between any two steps, and it can stop at any time. Nothing
+else in the model is chosen, so once no command is left every state has
+exactly one successor.
+
+The model checks these properties:
+
+* An RX that is armed or in flit mode was armed by a countdown that answers
+  its current training. Checker fields beside the epoch and echo carry the
+  training count modulo 8, so a countdown that answers a training four back is
+  told apart from one that answers the current training.
+* There are never more retrains on training sets seen in flit mode than
+  commands. A restart therefore causes at most one restart of the partner.
+* "The link comes up once the commands are used up" (liveness). From every
+  state the model can reach one with no command left, both TXs and both RXs in
+  flit mode and only flits on both channels. A state with no command left has
+  one successor, so every run ends there, whatever the commands were and
+  whenever they came.
+
+A link that has come up never changes again, and rumur would report that as a
+deadlock, so deadlock detection is off for this model. A run that stops
+anywhere else fails the liveness property. Cover properties show that the runs
+reach a countdown of an earlier training that is ignored, a disarmed flit
+start, a TX back in READY from flit mode, an RX armed by a countdown whose
+sender has restarted since, a partner that follows into training, and commands
+with the link up and during the partner's countdown.
+
+The model is simplified as follows.
+
+=================================  ==================================  ================================
+Quantity                           Design                              Model
+=================================  ==================================  ================================
+Time step                          1 cycle                             1 set (4 cycles)
+RX training                        lock, lane search, deskew, settle   6 sets in a row (``FOUND_SETS``)
+Training sets seen in flit mode    4 lanes in 8 consecutive cycles     2 sets in a row (``SEEN_SETS``)
+Channel delay                      any, per direction                  ``DELAY`` sets, both directions
+Set phase of the two sides         free                                the same
+Retrain commands                   any number                          at most 3 (``RETRAINS``)
+=================================  ==================================  ================================
+
+Every set arrives with a good check byte. The model leaves out lanes, masks,
+width and reversal, the cold flag and the flush, DOWN, the 8192-cycle training
+timer, the other causes of a retrain, and the set index, because the RX counts
+the sets to flit 0 instead.
+
+Results of the training model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These are the results of ``make -C model train``, which runs the targets
+``kor_train_delay_8`` and ``kor_train_delay_16`` of ``make -C model`` alone,
+on an 8-thread machine that was shared with other jobs at the time. Time
+includes the liveness check, which takes nearly all of it.
+
+==============================  ===================  ==========  ========  =======
+Run                             Delay each way       States      Time (s)  Result
+==============================  ===================  ==========  ========  =======
+``kor_train`` delay_8           8 sets (32 cycles)      231,802         7  passed
+``kor_train`` delay_16          16 sets (64 cycles)   1,770,244       113  passed
+==============================  ===================  ==========  ========  =======
+
+With 3 commands the model also passes at every delay from 3 to 12 sets and at
+20 and 24 sets. The last two took 347 and 602 seconds, so they are not in
+the Makefile. With 2 commands it passes at 8 and 16 sets with ``FOUND_SETS``
+set to 1, 4, 12 or 20 and with ``SEEN_SETS`` set to 1 or 3.
+
+With ``RETRAINS`` set to 4 the first invariant fails at 8 and at 16 sets, as
+the specification expects when one side restarts four times between a set it
+sends and the answer to it. In the trace at 8 sets, B gets commands in sets
+19, 23, 27 and 28, while A counts down on B's READY sets of epoch 0. B is back
+at epoch 0 in its fifth training when that countdown arrives, and it arms on
+it. With that invariant taken out the liveness property fails as well.
+Four commands to A in one set, while both TXs send countdown value 0, put A's
+RX into flit mode on B's old countdown after it has read only 3 of its sets.
+A's ready count never reaches 4, so A's TX waits in READY for sets that B
+never sends. B's TX stays in flit mode, because A's new training carries the
+epoch that B's countdown echoes. Only the 8192-cycle training timer, which
+the model leaves out, can end such a stall.
+
+Choices
+~~~~~~~
+
+Writing the model made us settle these rules.
+
+* An RX reads sets (epoch, ready count, arm) only once it is trained. The sets
+  it trains on count for nothing else.
+* The ready count is cleared at every entry to training, because sets counted
+  before it echo the old epoch. The runs pass with the count kept as well.
+* The flit start keeps its first arming set. Later COUNTDOWN sets of the same
+  countdown do not move it.
 
 Package link
 ------------

@@ -840,16 +840,18 @@ This is not counted as a retrain and keeps our epoch.
 These rules end every chase of restarts. A receiver enters flit mode only on a
 countdown that answers its current training, so it never follows a countdown
 that the partner started before it saw a restart, at any channel delay. A
-restart voids every countdown sent before it. The partner ignores them, and
-their sender goes back to READY sets without a restart of its own, so a restart
-causes at most one restart of the partner (the retrain on training sets seen in
-flit mode) and none after that. The epoch has 2 bits, so a countdown that
+restart voids every countdown that the partner sent to the restarting side
+before it. The restarting side ignores them, and the partner goes back to READY
+sets without a restart of its own. The partner can still enter flit mode on a
+countdown that the restarting side sent before its restart, and then follows
+with one retrain on the training sets it sees in flit mode, so a restart causes
+at most one restart of the partner and none after that. The epoch has 2 bits, so a countdown that
 answers a training four epochs back cannot be told from one that answers the
 current training. That needs four restarts of one side between a set it sends
 and the partner's answer to that set.
 
-If flit mode is not reached within 8192 cycles of entering training, training
-starts again. This counts as a retrain, while the first training after reset or
+If the link is not up (our TX and our RX both in flit mode) within 8192 cycles
+of entering training, training starts again. This counts as a retrain, while the first training after reset or
 after the link is enabled does not. The timer does not run in DOWN.
 
 Link states

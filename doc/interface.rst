@@ -1438,8 +1438,10 @@ cycle around its one-port replay RAM. At the smallest sizes at which requests
 still collide, they check that every byte is delivered once and in order, that
 credits are conserved and never exceed the pool, that no replay entry is
 overwritten or read while free, and that the link neither deadlocks nor stops
-making progress. The results recorded in *Protocol models*, section Results,
-show every run passing.
+making progress. A third model follows the training sets of both ends, with
+their epoch and echo, through up to three retrain commands at channels of 32
+and 64 cycles, and shows that the link always comes up again. The results
+recorded in *Protocol models*, section Results, show every run passing.
 
 That document also gives the reduced sizes, what each model leaves out, and
 the counterexamples found while the rules were settled. The rules the models

@@ -23,7 +23,7 @@ The specification is [doc/interface.rst](doc/interface.rst). The design review r
 ## Features
 
 - 18 lanes per direction (16 in use, 2 spares), each a 40-bit word per cycle at 400 MHz, carrying 320-byte flits with a CRC-32 (as zlib computes it) and a CRC-8 check byte per lane, so every error is charged to the lane that made it.
-- Training with alignment marker and set index, deskew of up to 8 words per lane, lane IDs, reversal detection, and lanes that fail training left out of the map.
+- Training with alignment marker and set index, deskew of up to 8 words per lane, lane IDs, reversal detection, and lanes that fail training left out of the map. Every set carries the sender's training epoch and echoes the partner's, so neither side follows a countdown that answers an earlier training, at any channel delay the retry unit covers.
 - BER-driven spare repair while traffic runs: tumbling error windows per lane, charged only by flits with exactly one failing lane not already replaced, and a map switch at an agreed flit with the map acknowledgement in its own header field. The request is repeated until it is answered, so a request lost until after its switch flit is applied late, with no retrain.
 - Half-width fallback on 8 lanes after a management acknowledgement, with the healthy direction running on, because acks and credits travel in a link record that is repeated on two lane groups with its own CRC-16.
 - Go-back-N replay from a 32-flit replay buffer in SRAM macros, with NAK epochs, re-request and ack timers, and a rewind at every switch flit.
@@ -262,10 +262,11 @@ The figures come from two `kor_plink` instances joined by the testbench's channe
 - Gate-level simulation runs with zero-delay cell models and timing checks off, so it checks function and reset, not timing. Only adapter A is a netlist.
 - A request that is never answered (dead lanes in both directions at once, or every MAP_REQ lost for good) still ends in one warm retrain per side, after the 64-flit bound of the specification (694 cycles after the lane dies in `make -C dv models`). No byte is lost.
 - At a late switch, A can send one NOP on the new map stamped with the NAK epoch it already honoured, so B opens a new epoch and A rewinds once more (design review row T3). It costs about one round trip and loses nothing.
-- The protocol models leave out data in the B to A direction, the control class, DRR and the token bucket, slot packing, and combinations of events within one run (`doc/protocol_models.rst`).
-- A request taken when its switch flit N is only 0 or 1 flits ahead of A's next hand-off counts as in time, but the TX map needs about 7 cycles to be ready, so A switches one flit late. B rejects flit N and it is replayed, and for a width change both ends retrain. It takes a `LEAD` of about the round trip in flits or less (14 flits at a 16-cycle channel), and the sideband checker's `tx_switch_not_missed` assertion fails on it.
-- At channel delays of 28 to 64 cycles, a second retrain command to the same side late in its countdown (13 to 31 cycles into it, depending on the delay) can still leave the two adapters restarting each other once a round trip. Each side counts down and enters flit mode on a countdown that the partner started before it saw the restart, and the partner's following training sets take it down again. At delays of 16 to 25 and of 27 cycles every offset tried came up, and so did a first command to one side and a second to the other at every delay tried up to 110. The run `countdownlong` shows it at a delay of 32 cycles and is listed among the known failures.
-- A corrupted set that still reads as a good TRAIN set (marker intact and a matching CRC-8) while our TX counts down sends our TX back to READY sets although the partner has not restarted. The link then waits for the 8,192-cycle training timeout and trains again.
+- The protocol models leave out data in the B to A direction, the control class, DRR and the token bucket, slot packing, and combinations of events within one run. The training model steps one set at a time with both ends in the same set phase and equal delays both ways, and leaves out the training timeout, DOWN and the lane masks (`doc/protocol_models.rst`).
+- A corrupted set that still reads as a good set (marker intact and a matching CRC-8) with another epoch while our TX counts down sends our TX back to READY sets although the partner has not restarted. The link then waits for the 8,192-cycle training timeout and trains again.
+- The training epoch is 2 bits wide, so a countdown that answers a training four epochs back is taken for one that answers the current training. It takes four restarts of one side between a set it sends and the partner's answer. The training model shows the link stalling after four retrain commands until the training timeout ends it (`doc/protocol_models.rst`), and no simulation run has shown it.
+- When both adapters are reset while training sets are still in flight on a long channel (8 cycles of reset on a 32-cycle channel), a receiver can align its lanes on the stale sets, and the link comes up only after the 8,192-cycle training timeout (8,436 cycles after the reset) instead of about 276 cycles. The tests hold the reset for longer than the channel delay.
+- A late request of the same width is acknowledged from flit F on but applied at F + 2, so B can reject a flit on the old map after its hold has ended, and with a `RETRAIN_LIMIT` below 3 a late switch can end in a warm retrain. The default limit is 16.
 - The concurrent twin `no_handoff_before_restart` of the link controller proof behind mutant row 10 has not been seen to fail on a planted fault, as the other twins were, because no one-line fault of the link controller was found that breaks it.
 - Half-width traffic has no rate target in the requirements. The test expects at least 95% of 102.4 Gb/s and measures 100%.
 - The `SPARE_EN = 0` build is synthesized but not laid out, and it has the thinnest margin of the adapter's three builds: +111 ps on the path report and +0.1 ps on the synthesis tool's layout estimate, on the path from an aligned lane word of the deskew unit to the lane monitor's check byte accumulator.

@@ -139,7 +139,7 @@ S6    High      With a dead third lane every A to B   The link record is sent tw
                                                                                             on copy A.
 T1    Medium    Every MAP_REQ of a same-width repair  B repeats its request after flit N    ``test_map_requests_lost_until_switch_flit``
                 is lost until after its switch flit.  until the acknowledgement or          ``test_map_requests_lost_for_good_retrain_after_bound``
-                B switches alone and the link         training, A applies it late two       (``make -C dv latemap``). Traffic on the spare 336
+                B switches alone and the link         training, A applies it late two       (``make -C dv latemap``). Traffic on the spare 340
                 warm-retrains after RETRAIN_LIMIT     flits after taking it, and the        cycles after the threshold event, no retrain. A
                 rejected flits.                       rejected-flit hold lasts until the    request lost for good retrains once per side after
                                                       acknowledgement or flit N + 64.       the bound.

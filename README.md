@@ -68,7 +68,7 @@ All simulation figures come from two adapters joined by a 16-cycle channel model
 | Control latency, messages of 1 to 8 beats, saturated cells, worst over the run | at most 48 cycles | 35 cycles | `make -C dv latency ctrllength` |
 | Threshold crossing to traffic on the spare, marginal lane, both cell ports saturated | at most 4,000 cycles, no payload byte lost, duplicated or reordered | 272 cycles, none lost, duplicated or reordered | `make -C dv repairtime` |
 | Dead lane to traffic on the spare, default RETRAIN_LIMIT | at most 4,000 cycles | 272 cycles, no retrain | `make -C dv repair` |
-| Dead lane with every MAP_REQ lost until after the switch flit | at most 4,000 cycles | 336 cycles, no retrain, none lost, duplicated or reordered | `make -C dv latemap` |
+| Dead lane with every MAP_REQ lost until after the switch flit | at most 4,000 cycles | 340 cycles, no retrain, none lost, duplicated or reordered | `make -C dv latemap` |
 | Reset to link up | | 208 cycles | `make -C dv bringup` |
 | Top-level tests of the adapter | every test passes | 89 tests in 59 runs pass | `make test` |
 | Line and branch coverage of the RTL, all 89 tests under Verilator | at least 90% each | 97.9% of lines, 97.6% of branches | `make coverage` |

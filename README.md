@@ -16,7 +16,7 @@ Korea-D2D joins the core die of a switch to a SerDes I/O die over 18 physical la
              +--------------------------------------------------------------------------------+
 ```
 
-This repository holds the adapter, its companion the shared-buffer traffic manager `kor_tm` that feeds the adapter's two cell ports (see [Traffic manager](#traffic-manager)), and the package link `kor_plink`, which carries the adapter's traffic between two packages over a four-lane SerDes channel (see [Package link](#package-link)). Release 1.1 holds the adapter and the traffic manager. The adapter's link controller, sideband engine and training-set reader have changed since then, and its figures below, layout included, are those of the current RTL. The package link is new and not yet released: its RTL and top-level tests are complete, and its synthesis, timing, proofs, mutants and layout have not been run. Everything up to the traffic manager's section describes the adapter.
+This repository holds the adapter, its companion the shared-buffer traffic manager `kor_tm` that feeds the adapter's two cell ports (see [Traffic manager](#traffic-manager)), and the package link `kor_plink`, which carries the adapter's traffic between two packages over a four-lane SerDes channel (see [Package link](#package-link)). Release 1.1 holds the adapter and the traffic manager. The adapter's link controller, sideband engine, deskew unit and training-set generator and reader have changed since then (its training sets now carry an epoch), and its figures below, layout included, are those of the current RTL. The package link is new and not yet released: its RTL and top-level tests are complete, and its synthesis, timing, proofs, mutants and layout have not been run. Everything up to the traffic manager's section describes the adapter.
 
 The specification is [doc/interface.rst](doc/interface.rst). The design review record is [doc/design_review.rst](doc/design_review.rst), and the protocol models are described in [doc/protocol_models.rst](doc/protocol_models.rst).
 

@@ -309,24 +309,11 @@ end;
 startstate
 begin
   for s: side_t do
-    tx[s] := TRAIN;
-    undefine countdown[s];
-    undefine countdown_echo[s];
-    undefine countdown_answers[s];
-    back_to_ready[s] := false;
-    rx[s] := TRAINING;
-    found[s] := 0;
+    -- The first training after reset has epoch 0
+    epoch[s] := EPOCHS - 1;
+    training[s] := TRAININGS - 1;
+    enter_training(s);
     last_epoch[s] := 0;
-    ready_count[s] := 0;
-    undefine ready_epoch[s];
-    undefine ready_training[s];
-    armed[s] := false;
-    undefine wait[s];
-    undefine armed_by[s];
-    undefine seen[s];
-    restart_due[s] := false;
-    epoch[s] := 0;
-    training[s] := 0;
     for i: position_t do
       undefine lanes[s][i];
       lanes[s][i].zeros := true;

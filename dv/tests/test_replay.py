@@ -567,6 +567,25 @@ async def reset_apart(bench: Bench, later: int, cycles: int = 8) -> None:
     bench.sides["b"].reset.value = 1
 
 
+async def second_command(bench: Bench, side: str, delay: int, lead: int,
+                         offset: int) -> tuple[int, str]:
+    """Two retrain commands to one side, the second offset cycles after the cycle in which the
+    first COUNTDOWN read is due. Returns the cycle of the second command and the case's name."""
+    await ClockCycles(bench.dut.clk, 64)
+    for name in ("a", "b"):
+        await bench.write(name, regs.RETRAINS, 0)
+    first = next_script_start(bench)
+    second = first + lead + offset
+    what = (f"delay {delay}, second command to {side.upper()} {offset} cycles after "
+            "its first COUNTDOWN read")
+    seen = await command_script(bench, side, first, second, first_side=side)
+    if second - 2 >= first + lead:
+        assert seen == first + lead, f"{what}: COUNTDOWN read at {seen} this time"
+    else:
+        assert seen is None, f"{what}: COUNTDOWN read early, at {seen - first}"
+    return second, what
+
+
 async def second_command_sweep(dut, seed: int, side: str, later: int, delays=COUNTDOWN_DELAYS,
                                offsets=SECOND_OFFSETS) -> None:
     bench = Bench(dut, seed=seed)
@@ -587,18 +606,7 @@ async def second_command_sweep(dut, seed: int, side: str, later: int, delays=COU
 
         relinks = []
         for offset in offsets:
-            await ClockCycles(dut.clk, 64)
-            for name in ("a", "b"):
-                await bench.write(name, regs.RETRAINS, 0)
-            first = next_script_start(bench)
-            second = first + lead + offset
-            what = (f"delay {delay}, second command to {side.upper()} {offset} cycles after "
-                    "its first COUNTDOWN read")
-            seen = await command_script(bench, side, first, second, first_side=side)
-            if second - 2 >= first + lead:
-                assert seen == first + lead, f"{what}: COUNTDOWN read at {seen} this time"
-            else:
-                assert seen is None, f"{what}: COUNTDOWN read early, at {seen - first}"
+            second, what = await second_command(bench, side, delay, lead, offset)
             relink = await relink_after(bench, second, what)
             retrains = [await bench.read(name, regs.RETRAINS) for name in ("a", "b")]
             assert retrains[0 if side == "a" else 1] >= 2, f"{what}: RETRAINS {retrains}"
@@ -690,18 +698,7 @@ async def long_channel_sweep(dut, seed: int, side: str, later: int, delays=LONG_
         relinks = []
         for offset in offsets:
             cases += 1
-            await ClockCycles(dut.clk, 64)
-            for name in ("a", "b"):
-                await bench.write(name, regs.RETRAINS, 0)
-            first = next_script_start(bench)
-            second = first + lead + offset
-            what = (f"delay {delay}, second command to {side.upper()} {offset} cycles after "
-                    "its first COUNTDOWN read")
-            seen = await command_script(bench, side, first, second, first_side=side)
-            if second - 2 >= first + lead:
-                assert seen == first + lead, f"{what}: COUNTDOWN read at {seen} this time"
-            else:
-                assert seen is None, f"{what}: COUNTDOWN read early, at {seen - first}"
+            second, what = await second_command(bench, side, delay, lead, offset)
             relink, states = await poll_relink(bench, second, limit)
             retrains = [await bench.read(name, regs.RETRAINS) for name in ("a", "b")]
 

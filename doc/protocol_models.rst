@@ -365,16 +365,16 @@ the sets to flit 0 instead.
 Results of the training model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These are the results of ``make -C model train``, which runs the targets
-``kor_train_delay_8`` and ``kor_train_delay_16`` of ``make -C model`` alone,
-on an 8-thread machine that was shared with other jobs at the time. Time
-includes the liveness check, which takes nearly all of it.
+These are the results of the targets ``kor_train_delay_8`` and
+``kor_train_delay_16`` of ``make -C model`` (``make -C model train`` runs them
+alone), on an 8-thread machine that was shared with other jobs at the time.
+Time includes the liveness check, which takes nearly all of it.
 
 ==============================  ===================  ==========  ========  =======
 Run                             Delay each way       States      Time (s)  Result
 ==============================  ===================  ==========  ========  =======
-``kor_train`` delay_8           8 sets (32 cycles)      231,802         7  passed
-``kor_train`` delay_16          16 sets (64 cycles)   1,770,244       113  passed
+``kor_train`` delay_8           8 sets (32 cycles)      231,802        18  passed
+``kor_train`` delay_16          16 sets (64 cycles)   1,770,244       119  passed
 ==============================  ===================  ==========  ========  =======
 
 With 3 commands the model also passes at every delay from 3 to 12 sets and at
@@ -400,8 +400,10 @@ Choices
 
 Writing the model made us settle these rules.
 
-* An RX reads sets (epoch, ready count, arm) only once it is trained. The sets
-  it trains on count for nothing else.
+* An RX reads sets (epoch, ready count, arm) only once it is trained. The
+  design also takes the echo from sets found while its lanes train, so the
+  model's first READY sets can echo an older epoch, which only delays the
+  partner's count.
 * The ready count is cleared at every entry to training, because sets counted
   before it echo the old epoch. The runs pass with the count kept as well.
 * The flit start keeps its first arming set. Later COUNTDOWN sets of the same

@@ -70,17 +70,17 @@ All simulation figures come from two adapters joined by a 16-cycle channel model
 | Dead lane to traffic on the spare, default RETRAIN_LIMIT | at most 4,000 cycles | 272 cycles, no retrain | `make -C dv repair` |
 | Dead lane with every MAP_REQ lost until after the switch flit | at most 4,000 cycles | 340 cycles, no retrain, none lost, duplicated or reordered | `make -C dv latemap` |
 | Reset to link up | | 208 cycles | `make -C dv bringup` |
-| Top-level tests of the adapter | every test passes | 89 tests in 59 runs pass | `make test` |
-| Line and branch coverage of the RTL, all 89 tests under Verilator | at least 90% each | 97.9% of lines, 97.6% of branches | `make coverage` |
+| Top-level tests of the adapter | every test passes | 98 tests in 62 runs pass | `make test` |
+| Line and branch coverage of the RTL, all 98 tests under Verilator | at least 90% each | 97.9% of lines, 97.8% of branches | `make coverage` |
 | Cover points of the test plan (`dv/README.rst`) | every one hit | 179 of 179, none excluded | `make coverage` |
 | Formal proofs of the adapter (SymbiYosys, unbounded), each property also a concurrent assertion in simulation | | 26 of 26 tasks pass, 4 of them the proof of mutant row 10 | `make formal` |
 | RTL mutants of the adapter (rows 1 to 34, 31 rows) | every row killed or waived | 30 killed, 1 proved equivalent (row 10, `dv/mutants/README.rst`) | `make mutants` |
-| Protocol models (Murphi) | no error or deadlock | 7 runs pass, the longest 121 s | `make model` |
-| Synthesis, ASAP7 slow corner, 2,500 ps, default build | no negative slack | +236 ps (ideal clock, no placement), 252,150 cells, 51,144 flops, 44,830 um2 with the macros | `make synth-default` |
-| Synthesis of the `SPARE_EN = 0` and `CTRL_EN = 0` builds | no negative slack | +111 ps, 241,301 cells, 49,540 flops, 43,464 um2, and +202 ps, 236,231 cells, 47,092 flops, 41,372 um2 | `make synth-spare_off synth-ctrl_off` |
-| Layout of the whole default build at full size, WC and BC, 2,500 ps | every net routed, no router DRC violation, no negative setup or hold slack | 310,060 of 310,060 nets routed, 0 router violations, worst setup +328.8 ps (WC) and +787.1 ps (BC), worst hold +32.7 ps (WC) and +7.4 ps (BC), no negative total | `make pnr-adapter` |
-| Layout size | | 305,365 cells (31,138 of them hold buffers) and 36 macros, core 113,088 um2 at 44.3% utilization, 16 minutes on 4 cores with synthesis | `make pnr-adapter` |
-| Equivalence with the RTL, macros compared at their pins | exit 0 | synthesized netlist: exit 0 in 395 s; routed netlist: exit 0 in 684 s | `make equiv-adapter`, `make equiv-adapter NETLIST=build/pnr/kor_d2d_adapter_routed.v` |
+| Protocol models (Murphi) | no error or deadlock | 9 runs pass (the two of the training handshake check that the link comes up, in place of deadlock), the longest 119 s | `make model` |
+| Synthesis, ASAP7 slow corner, 2,500 ps, default build | no negative slack | +129 ps (ideal clock, no placement), 251,312 cells, 51,192 flops, 44,633 um2 with the macros | `make synth-default` |
+| Synthesis of the `SPARE_EN = 0` and `CTRL_EN = 0` builds | no negative slack | +132 ps, 241,044 cells, 49,584 flops, 43,481 um2, and +209 ps, 236,466 cells, 47,140 flops, 41,232 um2 | `make synth-spare_off synth-ctrl_off` |
+| Layout of the whole default build at full size, WC and BC, 2,500 ps | every net routed, no router DRC violation, no negative setup or hold slack | 306,077 of 306,077 nets routed, 0 router violations, worst setup +506.5 ps (WC) and +891.6 ps (BC), worst hold +43.1 ps (WC) and +9.5 ps (BC), no negative total | `make pnr-adapter` |
+| Layout size | | 301,385 cells (27,287 of them hold buffers) and 36 macros, core 112,670 um2 at 43.7% utilization, 10 minutes on 4 cores with synthesis | `make pnr-adapter` |
+| Equivalence with the RTL, macros compared at their pins | exit 0 | synthesized netlist: exit 0 in 295 s; routed netlist: exit 0 in 247 s | `make equiv-adapter`, `make equiv-adapter NETLIST=build/pnr/kor_d2d_adapter_routed.v` |
 | Gate-level simulation, adapter A as the synthesized netlist, B as RTL | the bring-up and traffic tests pass | bring-up 3 of 3 and traffic 2 of 2 pass, link up after 208 cycles as in RTL | `make gls-adapter` |
 | Control outputs of the netlist after reset, from unknown state | every tready, tvalid, tlast, tuser, pready, pslverr, irq and phy_tx_data known in every cycle | 1,040 cycles checked from the first cycle after reset, none with an unknown value | `make gls-adapter` |
 
@@ -92,20 +92,20 @@ The table divides the synthesized default build (ASAP7 slow corner, 2,500 ps) am
 
 | Unit | Instance | Cells | Flops | Macros | Area (um2) |
 |---|---|---:|---:|---:|---:|
-| Class arbiter with cell and control packers | `u_class_arb` | 39,618 | 8,338 |  | 5,732 |
-| Retry TX with the replay buffer | `u_retry_tx` | 15,686 | 6,360 | 8 | 5,630 |
-| Flit packer | `u_flit_pack` | 13,423 | 2,624 |  | 2,267 |
-| TX remap | `u_remap_tx` | 20,189 | 2,076 |  | 3,020 |
-| Deskew | `u_deskew` | 22,297 | 7,560 |  | 3,698 |
-| Lane monitor | `u_lane_monitor` | 5,487 | 547 |  | 773 |
-| RX remap | `u_remap_rx` | 10,880 | 2,004 |  | 1,699 |
-| Flit unpacker | `u_flit_unpack` | 24,494 | 4,206 |  | 3,718 |
-| Retry RX | `u_retry_rx` | 2,210 | 573 |  | 363 |
-| RX class buffers | `u_rx_class_buf` | 59,113 | 13,060 | 28 | 13,822 |
-| Link controller with sideband and training | `u_link_ctrl` | 11,894 | 2,368 |  | 1,656 |
-| Registers | `u_apb_regs` | 5,931 | 1,409 |  | 806 |
-| Top level (logic shared between units) | | 21,157 | | | 1,610 |
-| Total | | 252,379 | 51,125 | 36 | 44,795 |
+| Class arbiter with cell and control packers | `u_class_arb` | 40,323 | 8,338 |  | 5,770 |
+| Retry TX with the replay buffer | `u_retry_tx` | 15,496 | 6,360 | 8 | 5,628 |
+| Flit packer | `u_flit_pack` | 11,626 | 2,624 |  | 1,991 |
+| TX remap | `u_remap_tx` | 20,745 | 2,076 |  | 3,069 |
+| Deskew | `u_deskew` | 22,344 | 7,596 |  | 3,710 |
+| Lane monitor | `u_lane_monitor` | 5,519 | 547 |  | 775 |
+| RX remap | `u_remap_rx` | 10,745 | 2,004 |  | 1,685 |
+| Flit unpacker | `u_flit_unpack` | 25,114 | 4,206 |  | 3,773 |
+| Retry RX | `u_retry_rx` | 2,238 | 573 |  | 364 |
+| RX class buffers | `u_rx_class_buf` | 59,397 | 13,060 | 28 | 13,834 |
+| Link controller with sideband and training | `u_link_ctrl` | 12,247 | 2,399 |  | 1,695 |
+| Registers | `u_apb_regs` | 5,877 | 1,409 |  | 805 |
+| Top level (logic shared between units) | | 19,641 | | | 1,533 |
+| Total | | 251,312 | 51,192 | 36 | 44,633 |
 
 The three largest flop holders are these:
 
@@ -269,7 +269,7 @@ The figures come from two `kor_plink` instances joined by the testbench's channe
 - A late request of the same width is acknowledged from flit F on but applied at F + 2, so B can reject a flit on the old map after its hold has ended, and with a `RETRAIN_LIMIT` below 3 a late switch can end in a warm retrain. The default limit is 16.
 - The concurrent twin `no_handoff_before_restart` of the link controller proof behind mutant row 10 has not been seen to fail on a planted fault, as the other twins were, because no one-line fault of the link controller was found that breaks it.
 - Half-width traffic has no rate target in the requirements. The test expects at least 95% of 102.4 Gb/s and measures 100%.
-- The `SPARE_EN = 0` build is synthesized but not laid out, and it has the thinnest margin of the adapter's three builds: +111 ps on the path report and +0.1 ps on the synthesis tool's layout estimate, on the path from an aligned lane word of the deskew unit to the lane monitor's check byte accumulator.
+- The `SPARE_EN = 0` and `CTRL_EN = 0` builds are synthesized but not laid out. The synthesis tool's layout estimate leaves them +51 ps and +41 ps (+132 ps and +209 ps on the path report), on the path from the link controller's word counter to the chip enable of a replay RAM macro and on the flit packer's CRC path.
 - Traffic manager: the layout was run with one placement seed and is checked by the router alone, as the adapter's. The macro placer arranges the 16 banks differently for small netlist changes, and at 40% utilization with a 2 um halo one arrangement left about 17,000 tracks of global routing overflow, so the configuration keeps both a 33% utilization and a 5 um halo.
 - Traffic manager: the synthesis margin is thin, +31.7 ps on the path report and +2.2 ps on the tool's layout estimate, on the path from an ingress port's head slot to the admission unit's headroom count. The layout meets with +388.6 ps at WC.
 - Traffic manager: the gate-level runs use zero-delay cells without timing checks, and they are short, because the netlist simulates at about four cycles per second. The bound checkers and cover points do not run at gate level. They were run on the netlist synthesized before the queue manager's record count became a parameter. The netlist of the final RTL has the same cells, flops and slack, and it is the one checked for equivalence. The equivalence check takes 17 to 25 minutes of a 4,500 s budget, and once ran out of a 3,000 s budget on a loaded machine (no answer, counted as a failure).

@@ -266,7 +266,7 @@ The figures come from two `kor_plink` instances joined by the testbench's channe
 - A corrupted set that still reads as a good set (marker intact and a matching CRC-8) with another epoch while our TX counts down sends our TX back to READY sets although the partner has not restarted. The link then waits for the 8,192-cycle training timeout and trains again.
 - The training epoch is 2 bits wide, so a countdown that answers a training four epochs back is taken for one that answers the current training. It takes four restarts of one side between a set it sends and the partner's answer. The training model shows the link stalling after four retrain commands until the training timeout ends it (`doc/protocol_models.rst`), and no simulation run has shown it.
 - When both adapters are reset while training sets are still in flight on a long channel (8 cycles of reset on a 32-cycle channel), a receiver can align its lanes on the stale sets, and the link comes up only after the 8,192-cycle training timeout (8,436 cycles after the reset) instead of about 276 cycles. The tests hold the reset for longer than the channel delay.
-- A late request of the same width is acknowledged from flit F on but applied at F + 2, so B can reject a flit on the old map after its hold has ended, and with a `RETRAIN_LIMIT` below 3 a late switch can end in a warm retrain. The default limit is 16.
+- A late request of the same width is acknowledged from flit F on but applied at F + 2 (F + 1 at half width), so B can reject a flit on the old map after its hold has ended, and with a `RETRAIN_LIMIT` below 3 a late switch can end in a warm retrain.
 - The concurrent twin `no_handoff_before_restart` of the link controller proof behind mutant row 10 has not been seen to fail on a planted fault, as the other twins were, because no one-line fault of the link controller was found that breaks it.
 - Half-width traffic has no rate target in the requirements. The test expects at least 95% of 102.4 Gb/s and measures 100%.
 - The `SPARE_EN = 0` and `CTRL_EN = 0` builds are synthesized but not laid out. The synthesis tool's layout estimate leaves them +51 ps and +41 ps (+132 ps and +209 ps on the path report), on the path from the link controller's word counter to the chip enable of a replay RAM macro and on the flit packer's CRC path.
